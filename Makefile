@@ -1,0 +1,121 @@
+# Constance-CC build and check targets
+
+SHELL := bash
+.SHELLFLAGS := -euo pipefail -c
+.ONESHELL:
+.DEFAULT_GOAL := help
+HASH := \#
+
+BUILD := build
+RTL_F := rtl/cs.f
+SIM_F := rtl/cs_sim.f
+TB_F := dv/tb/tb.f
+SUITE := dv/tests/suite.txt
+LINT_TOPS ?= cs_top
+ELAB_TOPS ?= $(LINT_TOPS)
+
+SEED ?= 1
+INIT ?= random
+PLUSARGS ?=
+JOBS ?= $(shell nproc)
+TIMEOUT ?= 900
+PYTHON ?= python3
+
+# Source files named in a file list, nested lists left out
+flist_files = $(filter %.sv %.v,$(shell sed -e 's:\s*//.*::' -e 's:\s*$(HASH).*::' $(1) 2>/dev/null))
+
+# Simulation-only models (RAM macros) and the modules of the design
+SIM_MODELS := $(call flist_files,$(SIM_F))
+DESIGN_MODULES := $(filter-out %_pkg,$(basename $(notdir $(call flist_files,$(RTL_F)) $(SIM_MODELS))))
+
+include tools/tools.mk
+
+# Testbench of one run: the top-level one, or dv/unit/UNIT
+KIND ?= top
+ifeq ($(KIND),unit)
+TB_NAME := $(UNIT)
+TB_TOP := tb_$(UNIT)
+TB_FILES := -f dv/unit/$(UNIT)/$(UNIT).f
+TB_PLUSARGS := +SEED=$(SEED)
+else
+TB_NAME := top
+TB_TOP := tb_top
+TB_FILES := -f $(SIM_F) -f $(TB_F)
+TB_PLUSARGS := +TEST=$(TEST) +SEED=$(SEED)
+endif
+TB_DIR := $(BUILD)/$(SIM)/$(TB_NAME)
+
+# Verilator runs the same testbenches, from random state with its own seed
+VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+  --timescale 1ns/1ps -j $(JOBS)
+sim_build_verilator = verilator $(VERILATOR_FLAGS) --Mdir $(3) --top-module $(2) $(1)
+sim_run_verilator = $(3)/V$(2) +verilator+seed+$(4) +verilator+rand+reset+2 $(5)
+
+ifeq ($(sim_run_$(SIM)),)
+$(error unknown simulator '$(SIM)')
+endif
+ifeq ($(filter random x,$(INIT)),)
+$(error INIT must be random or x)
+endif
+
+RUNNER := $(PYTHON) scripts/run_tests.py --sim $(SIM) --init $(INIT) --jobs $(JOBS) \
+  --timeout $(TIMEOUT) --logs $(BUILD)/tests/$(SIM) --plusargs '$(PLUSARGS)'
+
+.PHONY: help lint test elab sim-build sim-run check-tools
+
+help:
+	@echo "Targets:"
+	@echo "  lint    Verilator -Wall and slang on $(RTL_F), for each of LINT_TOPS ($(LINT_TOPS))"
+	@echo "  test    every run of $(SUITE), in parallel on JOBS ($(JOBS)) jobs"
+	@echo "          TEST=name [SEED=n]  one top-level test (tb_top, +TEST=name)"
+	@echo "          UNIT=name [SEED=n]  one unit testbench (dv/unit/name, tb_name)"
+	@echo "  elab    synthesis lint of each of ELAB_TOPS: no latch, loop, undriven or multiply driven net"
+	@echo "Variables:"
+	@echo "  SIM=$(SIM)  the team simulator (default) or verilator"
+	@echo "  INIT=random  the design starts from random state; INIT=x starts it from X"
+	@echo "  PLUSARGS='+name=value'  more plusargs for every run"
+	@echo "  TIMEOUT=$(TIMEOUT)  seconds for each build and run"
+	@echo "Suite lines are 'top NAME SEED' or 'unit NAME SEED', with 'x' added to start from X."
+	@echo "Tools and their versions are listed in tools/README.rst."
+
+lint:
+	for top in $(LINT_TOPS); do
+	  verilator --lint-only -Wall --top-module $$top lint/verilator.vlt -f $(RTL_F) $(SIM_MODELS)
+	  slang -q -Werror --top $$top -f lint/slang.f -f $(RTL_F) $(SIM_MODELS)
+	done
+	echo "lint passed"
+
+ifneq ($(and $(TEST),$(UNIT)),)
+test:
+	$(error give TEST or UNIT, not both)
+else ifneq ($(TEST),)
+test:
+	$(RUNNER) --entry "top $(TEST) $(SEED)$(if $(filter x,$(INIT)), x)"
+else ifneq ($(UNIT),)
+test:
+	$(RUNNER) --entry "unit $(UNIT) $(SEED)$(if $(filter x,$(INIT)), x)"
+else
+test:
+	$(RUNNER) --suite $(SUITE)
+endif
+
+elab:
+	mkdir -p $(BUILD)/elab
+	for top in $(ELAB_TOPS); do
+	  $(call synth_lint,$$top,$(RTL_F),$(BUILD)/elab/$$top.log)
+	done
+	echo "elab passed"
+
+# Used by the test runner
+sim-build:
+	mkdir -p $(TB_DIR)
+	$(call sim_build_$(SIM),$(TB_FILES),$(TB_TOP),$(TB_DIR))
+
+sim-run:
+	$(call sim_run_$(SIM),$(TB_FILES),$(TB_TOP),$(TB_DIR),$(SEED),$(TB_PLUSARGS) $(PLUSARGS))
+
+check-tools:
+	for tool in verilator slang $(PYTHON) $(TEAM_TOOLS); do
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool" >&2; exit 1; }
+	done
+	echo "tools found: verilator slang $(PYTHON) $(TEAM_TOOLS)"

@@ -1,0 +1,156 @@
+#!/usr/bin/env python3
+"""Run simulation entries in parallel and count passes and failures."""
+
+import argparse
+import os
+import re
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
+from pathlib import Path
+
+ENTRY = re.compile(r"^(top|unit)\s+([A-Za-z_][A-Za-z0-9_]*)\s+([1-9][0-9]*)(?:\s+(x))?$")
+VERDICT = re.compile(r"^\s*TEST (PASSED|FAILED)\s*$")
+FINISH = re.compile(r"^- .*: Verilog \$finish$")
+
+
+def parse(lines, origin):
+    entries, errors = [], []
+    for number, raw in enumerate(lines, 1):
+        text = raw.split("#", 1)[0].strip()
+        if not text:
+            continue
+        match = ENTRY.match(text)
+        if match:
+            entries.append(match.groups())
+        else:
+            errors.append(f"{origin}:{number}: cannot parse '{raw.strip()}'")
+    return entries, errors
+
+
+def make_vars(kind, name):
+    return ["KIND=top"] if kind == "top" else ["KIND=unit", f"UNIT={name}"]
+
+
+def run(command, log, timeout):
+    # Each command gets its own process group, so a time-out ends the whole tree.
+    start = time.monotonic()
+    with open(log, "w") as out:
+        proc = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        try:
+            code = proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            code = None
+    return code, time.monotonic() - start
+
+
+def verdict(code, log):
+    if code is None:
+        return False, "time-out"
+    # Verilator goes on with the finishing process, so a verdict printed after $finish does not count.
+    found = []
+    for line in Path(log).read_text(errors="replace").splitlines():
+        if FINISH.match(line):
+            break
+        match = VERDICT.match(line)
+        if match:
+            found.append(match.group(1))
+    if code != 0:
+        return False, f"exit {code}"
+    if not found:
+        return False, "no TEST PASSED line"
+    if "FAILED" in found or found[-1] != "PASSED":
+        return False, "TEST FAILED"
+    return True, "ok"
+
+
+def tail(log, count=15):
+    lines = Path(log).read_text(errors="replace").splitlines()
+    return "\n".join("    " + line for line in lines[-count:])
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--suite")
+    parser.add_argument("--entry", action="append", default=[])
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--init", default="random")
+    parser.add_argument("--plusargs", default="")
+    parser.add_argument("--logs", required=True)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--timeout", type=float, default=900)
+    args = parser.parse_args()
+
+    entries, errors = parse(args.entry, "command line")
+    if args.suite:
+        if Path(args.suite).is_file():
+            found, bad = parse(Path(args.suite).read_text().splitlines(), args.suite)
+            entries += found
+            errors += bad
+        else:
+            errors.append(f"{args.suite}: no such suite")
+    for error in errors:
+        print(f"FAIL  {error}", flush=True)
+
+    logs = Path(args.logs)
+    logs.mkdir(parents=True, exist_ok=True)
+    common = ["make", "--no-print-directory", "-s", f"SIM={args.sim}"]
+    jobs = max(1, args.jobs)
+
+    # Build each testbench once, ahead of its runs
+    benches = sorted({(kind, name if kind == "unit" else "top") for kind, name, _, _ in entries})
+    broken = {}
+    with ThreadPoolExecutor(jobs) as pool:
+        futures = {}
+        for kind, name in benches:
+            log = logs / f"build_{name}.log"
+            command = common + ["sim-build"] + make_vars(kind, name)
+            futures[pool.submit(run, command, log, args.timeout)] = (kind, name, log)
+        for future in as_completed(futures):
+            kind, name, log = futures[future]
+            code, _ = future.result()
+            if code != 0:
+                broken[(kind, name)] = log
+                print(f"build of {name} failed ({'time-out' if code is None else f'exit {code}'}), see {log}")
+                print(tail(log), flush=True)
+
+    passed = 0
+    failed = len(errors)
+    with ThreadPoolExecutor(jobs) as pool:
+        futures = {}
+        for kind, name, seed, init in entries:
+            label = f"{kind} {name} {seed}" + (" x" if init else "")
+            bench = (kind, name if kind == "unit" else "top")
+            if bench in broken:
+                print(f"FAIL  {label}  (build failed)", flush=True)
+                failed += 1
+                continue
+            log = logs / f"{kind}_{name}_{seed}{'_x' if init else ''}.log"
+            command = common + ["sim-run", f"SEED={seed}", f"INIT={init or args.init}",
+                                f"PLUSARGS={args.plusargs}"] + make_vars(kind, name)
+            if kind == "top":
+                command.append(f"TEST={name}")
+            futures[pool.submit(run, command, log, args.timeout)] = (label, log)
+        for future in as_completed(futures):
+            label, log = futures[future]
+            code, seconds = future.result()
+            ok, reason = verdict(code, log)
+            if ok:
+                passed += 1
+                print(f"PASS  {label}  ({seconds:.0f} s)", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL  {label}  ({reason}, {seconds:.0f} s, see {log})")
+                print(tail(log), flush=True)
+
+    print(f"{passed} passed, {failed} failed", flush=True)
+    return 1 if failed or not passed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
