@@ -1,0 +1,167 @@
+Design review
+=============
+
+The architecture was reviewed before any design work by reviewers who had no
+part in it and saw only the requirements and the plan. They worked concrete
+cases through it (operations that meet on the same state, full queues, errors
+and resets in mid-operation) and recomputed its budgets. A second review of the
+plan found six more cases (rows 14 to 19). Every row below was fixed in the
+plan before the RTL was written. The last column names the test or run that
+covers the row, or says that none does yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The staleness test written as a rate threshold was inverted. At
+       2^30 B/s a local mark never aged out and every step cut the rate to
+       the floor, while at 2^13 B/s a 1 s old signal counted as stale against
+       a 7.8 s horizon.
+     - High
+     - A signal is stale when its age is above the floor and
+       ``r * age > 4 * b_target * 10^9`` (16 times both for capacity).
+     - Unit test of cs_rate (staleness at high and floor rate). No top-level
+       test yet.
+   * - 2
+     - After a 60 ms idle gap two sends arrive in consecutive cycles. The
+       first takes the idle-credit branch, the second starts from the old V
+       and erases the credit.
+     - High
+     - The idle-credit advance is a one-cycle step at V's home stage and is
+       forwarded like any other field.
+     - Unit test of cs_pacer. No top-level test yet.
+   * - 3
+     - Compressed time on one egress port: a fold one cycle after another
+       fold reads the estimate before the first update.
+     - Medium
+     - The estimate's filter and the window state are one-cycle home-stage
+       steps with forwarding.
+     - Unit test of cs_egress. No top-level test yet.
+   * - 4
+     - The model took the issue order and the first-hop mark from inside the
+       design, and a send_req with an egress_obs to its port in one cycle had
+       no defined outcome.
+     - Medium
+     - Lanes issue in acceptance order with stated tie rules, and the mark
+       visibility rule (``MARK_LAG`` = 2) makes the mark exact.
+     - ``same_cycle_fb_send`` and ``mark_lag`` (top level).
+   * - 5
+     - A flow paced at 8 KB/s is moved with FLOW_JOIN, which cleared its last
+       deadline, so its next deadline went back by hundreds of milliseconds.
+     - Medium
+     - FLOW_JOIN sets F to V and keeps the last deadline.
+     - Unit test of cs_pacer. Top-level rejoin test and the pacer_order proof
+       not yet written.
+   * - 6
+     - PARAM_LOAD under traffic never finished, because scrub slots kept the
+       lanes busy after the queues drained.
+     - High
+     - The quiesce suspends scrub slots and the starvation guard until the
+       swap.
+     - Unit tests of cs_evq and cs_csr. Top-level test under full traffic
+       not yet written.
+   * - 7
+     - The block is reset alone while the source holds four credits. After the
+       sweep the block grants four more and eight transfers meet a four-entry
+       queue.
+     - High
+     - ``init_done_o`` is low in reset and during the sweep, the source holds
+       its count at zero meanwhile, and credits are granted only after it
+       rises.
+     - Unit test of cs_evq. Reset in mid-traffic at the top level not yet
+       written.
+   * - 8
+     - CTX_OPEN in the first cycle after reset collided with the init sweep
+       and left the row closed after an OK status.
+     - Medium
+     - Commands are held until the sweep ends.
+     - Unit test of cs_csr. Top-level test not yet written.
+   * - 9
+     - Six error sources reporting every cycle met one log write port, so
+       accepted events were neither answered nor logged.
+     - Medium
+     - Every error is counted per source and cause at once, the log is fed
+       from per-source staging with run merging, and drops are counted.
+     - Unit test of cs_csr. Top-level error flood not yet written.
+   * - 10
+     - The latency count left out the V advance, which must wait for the
+       rate step just before it.
+     - High
+     - Stage table recounted with V after the rate loop: send_rsp 19 cycles
+       after the send_req, with the reciprocal in parallel.
+     - Latency test not yet written.
+   * - 11
+     - Same-context events a control interval apart in t_ns but a few cycles
+       apart at issue cannot all be taken at one per cycle.
+     - High
+     - The hold stays for that compressed-time case only and is counted.
+       Timestamps that advance with the clock never trigger it.
+     - Unit test of cs_evq (hold fires only in compressed time). Throughput
+       test not yet written.
+   * - 12
+     - The 64-cycle answer bound left out the event's own hold and allowed
+       several commands inside one wait, giving 67 and 69 cycles.
+     - High
+     - Acceptance-order issue keeps later commands behind, the own hold is
+       counted and ``I_R`` = 6. The sums are 59 and 57 cycles.
+     - Formal proof and directed worst case not yet written.
+   * - 13
+     - ece from a 16-bit reciprocal was off by up to 2^-13 before rounding,
+       so an exact 8,000.45 came out as 7,999. The wait's error was also
+       understated.
+     - Medium
+     - The ece path uses a 24-bit reciprocal and A at full width, and both
+       error budgets are written term by term.
+     - Unit tests of cs_recip and cs_rxest (accuracy sweeps).
+   * - 14
+     - A port's mark changes only on egress_obs. After a burst the port idles
+       for 10 s, and the first send of a new aggregate reads the old mark,
+       ends slow start and later takes a false cut.
+     - High
+     - Each port mark keeps the t_ns of its observation, and a send reads it
+       as zero once it is older than the feedback staleness floor.
+     - ``mark_lag`` (stale mark case).
+   * - 15
+     - The staleness thresholds were to come from a reciprocal of the age
+       inside two cycles, which cannot fit and would make every send late.
+     - High
+     - No reciprocal: the loop compares ``r * age`` against the constant
+       ``4 * b_target * 10^9`` for every candidate in parallel and selects
+       late.
+     - Unit test of cs_rate. Latency test not yet written.
+   * - 16
+     - A send_req with a timestamp regression got no response, so every later
+       response of the flow was matched to the wrong packet.
+     - High
+     - The regressed send passes through the send lane without touching
+       state and is answered in order with ``ST_REGRESS`` and deadline = t.
+     - ``errors_basic``.
+   * - 17
+     - Poisoning kept a corrupted last-control time far in the future, so no
+       control step ran again and the rate stayed at the floor.
+     - High
+     - A poisoned row is unseeded like a fresh CTX_OPEN, and the next timed
+       event seeds every timestamp with its own t_ns.
+     - Unit test of cs_ctxmem (poison values). Top-level test not yet
+       written.
+   * - 18
+     - A double-bit error in the configuration word closed the aggregate and
+       lost the epoch, so an old finish tag came back valid after a reopen.
+     - Medium
+     - The configuration word is stored twice. One bad copy is repaired from
+       the other, and poisoning bumps the epoch as usual.
+     - Unit test of cs_ctxmem. Top-level test not yet written.
+   * - 19
+     - A flow row with a double-bit error found by the scrubber was rewritten
+       as unbound, so the flow failed until software rejoined it, unlike the
+       same error found by a send.
+     - Medium
+     - The scrubber writes a "binding lost" row with valid check bits, and the
+       next send takes the binding from its request with F = V.
+     - Unit test of cs_ctxmem. Top-level test not yet written.

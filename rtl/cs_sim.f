@@ -1,0 +1,2 @@
+-f rtl/cs.f
+rtl/sim/fakeregfile_128x64.sv
