@@ -199,8 +199,8 @@ A reset does the following:
 * Events queued or in flight are lost and get no answer. The datapath drops its
   own matching state on the same reset.
 * Every context and flow is closed and unbound. The init sweep writes every RAM
-  row with valid check bits, which takes ``num_flow`` + 8 cycles (about
-  16,400 cycles, 41 us, at the default size). ``init_done_o`` then rises and
+  row with valid check bits, which takes max(``num_ctx``, ``num_flow``)
+  cycles (16,384 cycles, 41 us, at the default size). ``init_done_o`` then rises and
   the initial credits follow.
 * The parameter sets (staged and active) return to their defaults, counters
   and the error log are cleared, the interrupt enables are cleared and the

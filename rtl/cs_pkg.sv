@@ -469,7 +469,7 @@ package cs_pkg;
     logic cfg_lost;     // both configuration copies uncorrectable: row closed
     logic flow_sbe;
     logic flow_dbe;
-    logic flow_lost;    // flow row replaced by the binding-lost row
+    logic flow_lost;    // flow row repaired after an uncorrectable word
   } cs_s_mem_t;
 
   typedef struct packed {
