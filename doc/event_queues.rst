@@ -1,0 +1,312 @@
+Event queues (cs_evq)
+=====================
+
+cs_evq sits between the four input channels and the three lanes. Every
+channel has its own credit queue of ``queue_depth`` entries, and every event
+is checked in the cycle it arrives. The S and R lanes take their operations
+in acceptance order from an order FIFO of stream tags, with command slots,
+scrub slots and the same-context hold in front of them. The E lane takes each
+egress_obs in the cycle after it arrives and never waits.
+
+The unit is split into ``cs_evq`` (queues, order, lane issue, commands,
+quiesce) and four submodules: ``cs_evq_accept`` (the checks and the mark
+sample), ``cs_evq_credit`` (credit return of one channel), ``cs_evq_order``
+(the order FIFO) and ``cs_evq_hold`` (the hold of one lane). The queues are
+``cs_credit_fifo`` instances.
+
+Ports
+-----
+
+Cycle numbers below count from the cycle in which an input is presented.
+
+======================  ====  ===============================================
+Port                    Dir   Meaning
+======================  ====  ===============================================
+``params_i``            in    Active parameter set. ``fb_floor``,
+                              ``ctrl_interval`` and ``w_min`` are read here.
+``init_done_i``         in    High once cs_ctxmem has finished its init sweep.
+``send_valid_i``,       in    send_req channel: valid and request.
+``send_req_i``
+``send_credit_o``       out   One pulse per credit returned.
+``fb_valid_i``,         in    fb_in channel, and its credit.
+``fb_in_i``,
+``fb_credit_o``
+``rx_valid_i``,         in    rx_pkt channel, and its credit.
+``rx_pkt_i``,
+``rx_credit_o``
+``egr_valid_i``,        in    egress_obs channel, and its credit.
+``egr_obs_i``,
+``egr_credit_o``
+``port_mark_i``,        in    Current mark of every port and the t_ns of the
+``port_mark_t_i``             observation that set it, from cs_egress.
+``s_valid_o``,          out   S lane issue (stage 0) and its record.
+``s_issue_o``
+``r_valid_o``,          out   R lane issue and its record.
+``r_issue_o``
+``e_valid_o``,          out   E lane issue and the observation.
+``e_obs_o``
+``scrub_send_idx_i``,   in    Rows that the next scrub slot of each lane
+``scrub_flow_idx_i``,         reads, from cs_ctxmem.
+``scrub_recv_idx_i``
+``cmd_valid_i``         in    A command is presented. It must stay high, with
+                              every command input unchanged, up to and
+                              including the cycle of ``cmd_accept_o``.
+``cmd_s_en_i``,         in    The command's S lane record, if it has one.
+``cmd_s_i``
+``cmd_r_en_i``,         in    The command's R lane record, if it has one.
+``cmd_r_i``
+``cmd_accept_o``        out   Pulses in the cycle the command's last lane
+                              record issues.
+``quiesce_req_i``       in    Held high by cs_csr for a parameter load.
+``quiesce_ack_o``       out   High while the request is high and everything
+                              has drained.
+``err_valid_o``,        out   One error record per stream, indexed by
+``err_o``                     ``cs_source_e`` (``SRC_SEND`` to ``SRC_EGRESS``).
+``hold_s_o``,           out   High in every cycle in which the head of the
+``hold_r_o``                  lane is held.
+======================  ====  ===============================================
+
+The request types are type parameters (``send_req_t``, ``fb_in_t``,
+``rx_pkt_t``, ``egress_obs_t``). cs_evq reads their fields by the names of
+the ``cs_pkg`` structs, so any type with those fields will do.
+
+Credits
+-------
+
+While ``init_done_i`` is low no credit is sent, and the source holds its
+count at zero. In the first cycle with ``init_done_i`` high (cycle *d*) each
+channel is granted ``queue_depth`` credits, and they leave one per cycle in
+cycles *d*\ +1 to *d*\ +4 with a depth of 4. After that a credit is returned
+for every entry that is freed. An entry freed in cycle *c* (issued, or
+discarded at acceptance) is returned as a pulse in cycle *c*\ +1. When more
+than one credit is owed they leave one per cycle, oldest first.
+
+A credit pulsed in cycle *k* can be spent from cycle *k*\ +1 on. A transfer
+without a credit is a protocol error. The RTL asserts against it and its
+outcome is undefined.
+
+Here is the credit loop at full rate, for a source that registers the credit
+before counting it and registers its valid, as the datapath does:
+
+=====  =============================================================
+Cycle  Event
+=====  =============================================================
+c      entry popped (issued to its lane)
+c+1    credit pulse on the port
+c+2    the source counts the credit
+c+3    the source presents the next event, which is written at the end
+c+4    the event can issue
+=====  =============================================================
+
+The loop is four cycles, so a depth of 4 keeps one event per cycle flowing.
+This is the credit rule of "Flow and Congestion Controls for Datacenter
+Networks - 1: L2 Flow Control" (section "The Flow Control Principle"), a
+buffer of at least bandwidth times round trip.
+
+The credit logic asserts that owed credits, the credit in flight, the credits
+held by the source and the stored entries always add up to ``queue_depth``.
+
+Acceptance checks
+-----------------
+
+An event is accepted in the cycle it is presented. Each stream keeps the
+largest t_ns it has accepted (0 after reset). Every accepted event raises it,
+a failed one included, and a regressed one cannot lower it. The checks and
+their outcomes are:
+
+==========  ==================================================  ======================
+Stream      Checks, in priority order                           On failure
+==========  ==================================================  ======================
+send_req    ctx >= num_ctx (``ERR_RANGE``, index ctx),          queued as ``SOP_SKIP``
+            flow >= num_flow (``ERR_RANGE``, index flow),       with ``ST_RANGE`` or
+            t_ns below the last accepted (``ERR_REGRESS``,      ``ST_REGRESS``
+            index ctx)
+fb_in       ctx >= num_ctx (``ERR_RANGE``), ece > 8,160         discarded
+            (``ERR_ECE_RANGE``), regression (``ERR_REGRESS``),
+            index ctx
+rx_pkt      ctx >= num_ctx (``ERR_RANGE``), regression          discarded
+            (``ERR_REGRESS``), index ctx
+egress_obs  port >= num_port (``ERR_RANGE``), regression        discarded
+            (``ERR_REGRESS``), index port
+==========  ==================================================  ======================
+
+A failed send still takes its place in the S lane, so that its send_rsp
+comes back in order with deadline = t. The lane only answers a ``SOP_SKIP``,
+because cs_evq has already logged it. A discarded event never reaches a lane,
+and its entry is freed in the cycle it arrives, so its credit returns in the
+next cycle.
+
+Every failure is reported once, on ``err_valid_o[s]`` and ``err_o[s]`` of its
+stream, one cycle after acceptance, with the cause, the source, the index from
+the table and the event's t_ns.
+
+First-hop marks
+---------------
+
+A send_req accepted in cycle *c* stores a mark for every port with its queue
+entry::
+
+    marks[p] = (p < num_port and t_ns <= port_mark_t[p] + fb_floor) ? port_mark[p] : 0
+
+This is the rule ``elapsed(t_ns, port_mark_t[p]) > fb_floor ? 0 : mark``
+written without a subtraction. The sum is formed from the registered mark
+times at full width, so only the compare depends on the send's own t_ns.
+
+cs_egress updates a port's mark at the end of the cycle in which an
+egress_obs issues, and cs_evq issues every egress_obs in the cycle after it is
+accepted. An egress_obs accepted in cycle *c*\ -2 therefore issues in *c*\ -1
+and is visible to a send accepted in cycle *c*, and one accepted in *c*\ -1
+is not. This is the visibility rule with ``MARK_LAG`` = 2, and it holds
+exactly. A mark left by an old burst on an idle port reads as zero once it is
+more than ``fb_floor`` older than the send.
+
+Issue order
+-----------
+
+The S lane issues fb_in, send_req and S commands in the order they were
+accepted. cs_evq pushes one stream tag per accepted operation into an order
+FIFO, fb_in first, then send_req, then a command that enters in the same
+cycle. The lane issues the head of that FIFO. The R lane does the same for
+rx_pkt and R commands. An event accepted in cycle *c* can issue in cycle
+*c*\ +1 at the earliest, so with empty queues a send_req presented in cycle
+*c* issues in *c*\ +1 and its send_rsp comes in *c*\ +19.
+
+The order FIFOs hold ``2 * queue_depth + 1`` tags (S) and ``queue_depth + 1``
+tags (R), rounded up to a power of two, so they can never overflow.
+
+Issue records have every field that the operation does not use set to zero.
+
+===============  ================================================================
+Operation        Fields
+===============  ================================================================
+``SOP_FB``       ctx, ece, cap8, t_ns
+``SOP_SEND``     ctx, flow, bytes, t_ns, marks, ``skip_status`` = ``ST_OK``
+``SOP_SKIP``     the same, with ``skip_status`` = ``ST_RANGE`` or ``ST_REGRESS``
+S command        ``cmd_s_i`` as presented, except that a ``SOP_READ`` gets
+                 t_ns = the largest t_ns of any ``SOP_SEND``, ``SOP_SKIP`` or
+                 ``SOP_FB`` issued so far (0 after reset)
+``SOP_SCRUB``    ctx = ``scrub_send_idx_i``, flow = ``scrub_flow_idx_i``
+``ROP_PKT``      ctx, ecn, cap8, bytes, t_ns
+R command        ``cmd_r_i`` as presented
+``ROP_SCRUB``    ctx = ``scrub_recv_idx_i``
+===============  ================================================================
+
+Commands
+--------
+
+A command is taken once ``init_done_i`` is high. It joins the order in the
+first cycle it is presented, behind every event accepted in that cycle, and
+its S record, its R record or both enter the two order FIFOs. ``cmd_accept_o``
+pulses in the cycle in which the last of its records issues, so a two-lane
+command is accepted when the slower lane has taken it. A command with neither
+record is accepted in the cycle it is presented. One command is in flight at a
+time. A new one can be presented in the cycle after ``cmd_accept_o``.
+
+For example, if a send_req and a CTX_OPEN with both records arrive in cycle
+10 and nothing is queued, the send issues in cycle 11, the S record in cycle
+12 and the R record in cycle 11, and ``cmd_accept_o`` pulses in cycle 12.
+
+Same-context hold
+-----------------
+
+The rate step and the receive window resize take more than one cycle, so a
+candidate at the head of a lane waits while an older operation of the same
+context could still be inside them (specification, "Issue hold"). Only timed
+operations take part: ``SOP_SEND`` and ``SOP_FB`` in the S lane and
+``ROP_PKT`` in the R lane, both as the candidate and as the older operation.
+
+At issue each timed operation records its ctx and the threshold
+``min(t_ns + spacing, 2^64 - 1)``, with ``spacing`` = ``ctrl_interval`` (S)
+or ``w_min`` (R). The candidate is held in any cycle in which an operation
+issued in one of the last ``I_S`` = 3 cycles (S) or ``I_R`` = 6 cycles (R) has
+the same ctx and a threshold at or below the candidate's t_ns. A held
+candidate blocks its lane and is never overtaken, and the held cycle stays
+empty (no scrub goes in), which keeps the 64-bit compare away from the
+selection of the issue record. ``hold_s_o`` and ``hold_r_o`` are high in every
+held cycle.
+
+With the default control interval of 1 ms, two sends of one context with t
+= 5,000,000 and t = 6,000,000 that are accepted back to back issue four cycles
+apart, with three held cycles between them. With t = 5,000,000 and 5,999,999
+they issue in consecutive cycles. Timestamps that advance with the clock never
+hold.
+
+Scrub slots
+-----------
+
+While ``init_done_i`` is high and no quiesce is requested, a lane whose order
+FIFO is empty issues a scrub operation. A guard counts, per lane, the cycles
+since its last scrub slot. When it has reached ``scrub_guard`` the next cycle
+is a scrub slot whatever is waiting, and the waiting operation issues one
+cycle later. A lane therefore never goes more than ``scrub_guard`` cycles
+without a scrub slot while scrubbing is enabled. Under full load with the
+default guard of 65,536 the lane loses one slot in 65,537.
+
+Quiesce
+-------
+
+While ``quiesce_req_i`` is high cs_evq releases no credit, counting instead
+what it owes, issues no scrub slot and freezes both guards. Queued operations
+keep issuing as usual, and a source may still spend the credits it holds. A
+credit released in the cycle before the request rises still appears in the
+first quiesced cycle.
+
+``quiesce_ack_o`` is high in every cycle in which the request is high, every
+queue and order FIFO is empty, no command is in flight, and each lane has
+issued nothing for its full depth. The depths are counted from the lane's last
+issue cycle, scrub slots included:
+
+====  ============  ========================================================
+Lane  Idle cycles   Reason
+====  ============  ========================================================
+S     19            ``S_RSP`` + 1, the send_rsp register is the last stage
+R     16            ``R_WB`` + 4, fb_out follows the write-back
+E     10            ``E_LATENCY``, egress_rsp is issue + ``E_LATENCY`` - 1
+====  ============  ========================================================
+
+When the request falls, the owed credits leave one per cycle per channel, and
+scrubbing and the guards resume.
+
+Reset
+-----
+
+Every queue, order FIFO, counter and flag is reset. No credit is out during
+reset or the init sweep, so no event can be accepted then. Events still
+queued when reset asserts are lost without an answer or a log entry. The last
+accepted times, the newest S lane time and the guards restart from zero.
+
+Assertions
+----------
+
+The RTL asserts that:
+
+* no transfer arrives without a credit, credits are conserved and never
+  exceed ``queue_depth``, and none is sent before ``init_done_i``;
+* no queue is pushed when full or popped when empty, and no order FIFO
+  overflows;
+* every order tag has its entry, and the order FIFO counts match the queues;
+* nothing issues and no command is accepted before ``init_done_i``;
+* a hold never lasts more than ``I_S`` or ``I_R`` cycles, and a held
+  candidate does not issue;
+* an egress_obs never waits in its queue, and no scrub slot is issued during
+  a quiesce;
+* a command is held stable until it is accepted.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/cs_evq``) runs cs_evq against a cycle model of
+this chapter, written from the text above. The model checks every output in
+every cycle: credits, issue records, scrub slots, holds, command accepts,
+error records and the quiesce acknowledge. Its sources use the four-cycle
+credit loop of the table above, and a stand-in for cs_egress publishes a port
+mark at the end of each egress issue. The phases cover the initial credits
+after ``init_done_i``, all channels at full rate with a depth of 4, fb_in,
+send_req and a command in one cycle, the exact hold of compressed-time pairs
+in both lanes and no hold for clock-advancing timestamps, random traffic with
+range, ece and regression errors and commands in clock and compressed time,
+mark sampling with stale marks, the scrub guard under full load, a quiesce
+under traffic, and a reset in mid-traffic followed by a send in the first
+cycle that credits allow. It passes in two-state runs from random state, in
+four-state runs from X, and in Verilator. A synthesis run of the unit alone at
+the slow corner, with 0.5 ns of input and output delay, met the 2.5 ns clock.

@@ -1,0 +1,333 @@
+// Egress lane: port mark, busy-period capacity estimator and the quarter-log2
+// capacity code, one observation per cycle. The mark is formed and published
+// in the issue cycle. The window state (stage 1), the estimate (stage 7) and
+// the code (stage 8) each have one home stage, and the response leaves
+// E_LATENCY - 1 cycles after issue with the code of every older observation.
+module cs_egress
+  import cs_pkg::*;
+#(
+    parameter cs_cfg_t CFG = CS_CFG_DEFAULT
+) (
+    input  logic                                         clk_i,
+    // The assertions' disable iff reads as a synchronous use to the linter.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  cs_param_t                                    params_i,
+    input  logic           [NUM_PORT_MAX-1:0]            mark_en_i,
+    input  logic           [NUM_PORT_MAX-1:0]            stamp_en_i,
+    input  logic                                         in_valid_i,
+    input  cs_egress_obs_t                               in_obs_i,
+    output logic                                         rsp_valid_o,
+    output cs_egress_rsp_t                               rsp_o,
+    output logic           [NUM_PORT_MAX-1:0][ECN_W-1:0] port_mark_o,
+    output logic           [NUM_PORT_MAX-1:0][  T_W-1:0] port_mark_t_o
+);
+
+  localparam int unsigned EST_W = 40;
+  localparam int unsigned ELAPSED_W = 40;
+  localparam int unsigned RECIP_W = 36;
+  localparam int unsigned LAST = 8;  // last stage before the response register
+  localparam int unsigned HOME_EST = 7;
+  localparam int unsigned LEAD_W = $clog2(EST_W);
+  localparam int unsigned CODE_MANT_W = 15;
+
+  // Quarter-log2 code of an estimate: four times the position of the
+  // leading one, plus how many of the quarter-step mantissas the next 14
+  // bits reach. An estimate of zero or one still codes as 1.
+  function automatic logic [CAP_W-1:0] encode(input logic [EST_W-1:0] value);
+    logic [LEAD_W-1:0] lead;
+    logic [CODE_MANT_W-1:0] mantissa;
+    logic [1:0] step;
+    logic [CAP_W-1:0] code;
+    lead = '0;
+    for (int i = 0; i < EST_W; i++) begin
+      if (value[i]) lead = LEAD_W'(i);
+    end
+    if (lead >= LEAD_W'(CODE_MANT_W - 1)) begin
+      mantissa = CODE_MANT_W'(value >> (lead - LEAD_W'(CODE_MANT_W - 1)));
+    end else begin
+      mantissa = CODE_MANT_W'(value << (LEAD_W'(CODE_MANT_W - 1) - lead));
+    end
+    step = 2'(mantissa >= CAP_MANT[1]) + 2'(mantissa >= CAP_MANT[2]) + 2'(mantissa >= CAP_MANT[3]);
+    code = CAP_W'({lead, 2'b00}) + CAP_W'(step);
+    return (code == '0) ? CAP_W'(1) : code;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage 0: mark
+  // ---------------------------------------------------------------------------
+
+  logic [QUEUED_W-1:0] quanta;
+  logic [   ECN_W-1:0] mark;
+  logic [   ECN_W-1:0] ecn_out;
+
+  assign quanta = in_obs_i.queued >> params_i.q_shift;
+
+  always_comb begin
+    mark = '0;
+    if (mark_en_i[in_obs_i.port]) begin
+      mark = (quanta > QUEUED_W'(8'hff)) ? 8'hff : ECN_W'(quanta);
+    end
+    ecn_out = (in_obs_i.pkt_ecn > mark) ? in_obs_i.pkt_ecn : mark;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_mark_o   <= '0;
+      port_mark_t_o <= '0;
+    end else if (in_valid_i) begin
+      port_mark_o[in_obs_i.port]   <= mark;
+      port_mark_t_o[in_obs_i.port] <= in_obs_i.t_ns;
+    end
+  end
+
+  // Response fields carried down the lane
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic [ECN_W-1:0]  mark;
+    logic [ECN_W-1:0]  ecn_out;
+    logic [CAP_W-1:0]  pkt_cap8;
+  } lane_t;
+
+  logic  [    LAST:1] valid_q;
+  lane_t [    LAST:1] lane_q;
+  logic  [HOME_EST:2] close_q;
+  logic  [HOME_EST:2] both_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[LAST-1:1], in_valid_i};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: window
+  // ---------------------------------------------------------------------------
+
+  logic                 close;
+  logic                 both_busy;
+  // A closing window is never longer than est_stale, which fits in RECIP_W
+  // bits, so the top of the elapsed time is not passed on.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ELAPSED_W-1:0] elapsed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [  DRAIN_W-1:0] delta;
+
+  cs_egress_window #(
+      .ELAPSED_W(ELAPSED_W)
+  ) u_window (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .params_i   (params_i),
+      .valid_i    (in_valid_i),
+      .obs_i      (in_obs_i),
+      .close_o    (close),
+      .both_busy_o(both_busy),
+      .elapsed_o  (elapsed),
+      .delta_o    (delta)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      lane_q[1] <= '{
+          port: in_obs_i.port,
+          mark: mark,
+          ecn_out: ecn_out,
+          pkt_cap8: in_obs_i.pkt_cap8
+      };
+    end
+    if (valid_q[1]) begin
+      close_q[2] <= close;
+      both_busy_q[2] <= both_busy;
+    end
+    for (int s = 2; s <= LAST; s++) begin
+      if (valid_q[s-1]) begin
+        lane_q[s] <= lane_q[s-1];
+      end
+    end
+    for (int s = 3; s <= HOME_EST; s++) begin
+      if (valid_q[s-1]) begin
+        close_q[s] <= close_q[s-1];
+        both_busy_q[s] <= both_busy_q[s-1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 1 to 6: drain rate
+  // ---------------------------------------------------------------------------
+
+  logic             rate_valid;
+  logic [EST_W-1:0] rate;
+
+  cs_egress_rate #(
+      .ELAPSED_W(RECIP_W),
+      .EST_W    (EST_W)
+  ) u_rate (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (close),
+      .elapsed_i(elapsed[RECIP_W-1:0]),
+      .delta_i  (delta),
+      .valid_o  (rate_valid),
+      .rate_o   (rate)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 7: estimate
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_PORT_MAX-1:0]            est_valid_q;
+  logic [NUM_PORT_MAX-1:0][EST_W-1:0] est_q;
+  logic [      PORT_W-1:0]            home_port;
+  logic                               home_close;
+  logic                               known;
+  logic [       EST_W-1:0]            estimate;
+  logic                               higher;
+  logic [       EST_W-1:0]            decayed;
+  logic                               est_valid_next;
+  logic [       EST_W-1:0]            est_next;
+
+  assign home_port = lane_q[HOME_EST].port;
+  assign home_close = valid_q[HOME_EST] && close_q[HOME_EST];
+  assign known = est_valid_q[home_port];
+  assign estimate = est_q[home_port];
+  assign higher = !known || (rate > estimate);
+
+  // Slow decay: est - est/16 + rate/16, each sixteenth truncated
+  assign decayed = estimate - (estimate >> 4) + (rate >> 4);
+
+  always_comb begin
+    est_valid_next = known;
+    est_next = estimate;
+    if (higher) begin
+      if (both_busy_q[HOME_EST]) begin
+        est_valid_next = 1'b1;
+        est_next = rate;
+      end
+    end else begin
+      est_next = decayed;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      est_valid_q <= '0;
+      est_q       <= '0;
+    end else if (home_close) begin
+      est_valid_q[home_port] <= est_valid_next;
+      est_q[home_port]       <= est_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 8: code and response
+  // ---------------------------------------------------------------------------
+
+  logic                                         s8_update_q;
+  logic                                         s8_valid_q;
+  logic           [       EST_W-1:0]            s8_est_q;
+  logic           [NUM_PORT_MAX-1:0][CAP_W-1:0] code_q;
+  lane_t                                        last;
+  logic           [       CAP_W-1:0]            code;
+  logic                                         stamp;
+  cs_egress_rsp_t                               response;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s8_update_q <= 1'b0;
+    end else begin
+      s8_update_q <= home_close;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (home_close) begin
+      s8_valid_q <= est_valid_next;
+      s8_est_q   <= est_next;
+    end
+  end
+
+  assign last = lane_q[LAST];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      code_q <= '0;
+    end else if (s8_update_q) begin
+      code_q[last.port] <= s8_valid_q ? encode(s8_est_q) : '0;
+    end
+  end
+
+  // MIN stamp over the nonzero codes
+  assign code  = code_q[last.port];
+  assign stamp = stamp_en_i[last.port] && (code != '0);
+
+  always_comb begin
+    response.port = last.port;
+    response.mark = last.mark;
+    response.cap8 = stamp_en_i[last.port] ? code : '0;
+    response.ecn_out = last.ecn_out;
+    response.cap8_out = last.pkt_cap8;
+    if (stamp && (last.pkt_cap8 == '0 || code < last.pkt_cap8)) begin
+      response.cap8_out = code;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_o <= 1'b0;
+    end else begin
+      rsp_valid_o <= valid_q[LAST];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[LAST]) begin
+      rsp_o <= response;
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  if (E_LATENCY != LAST + 2) begin : g_latency_check
+    $error("cs_egress is built for E_LATENCY = %0d", LAST + 2);
+  end
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); inputs_known_a :
+  assert property (!$isunknown(in_valid_i) && (!in_valid_i || !$isunknown(in_obs_i)))
+  else $error("observation unknown");
+
+  // cs_evq drops observations of ports at or above num_port.
+  configured_port_a :
+  assert property (in_valid_i |-> 32'(in_obs_i.port) < CFG.num_port)
+  else $error("observation of port %0d", $sampled(in_obs_i.port));
+
+  response_latency_a :
+  assert property (in_valid_i |-> ##(E_LATENCY-1) rsp_valid_o)
+  else $error("egress_rsp not E_LATENCY - 1 cycles after issue");
+
+  response_only_a :
+  assert property (!in_valid_i |-> ##(E_LATENCY-1) !rsp_valid_o)
+  else $error("egress_rsp without an observation");
+
+  rate_aligned_a :
+  assert property (rate_valid == home_close)
+  else $error("drain rate not at the estimate stage");
+
+  for (genvar p = 0; p < NUM_PORT_MAX; p++) begin : g_code_checks
+    code_known_a :
+    assert property (!s8_update_q |-> ((code_q[p] != '0) == est_valid_q[p]))
+    else $error("port %0d code disagrees with its estimate", p);
+  end
+
+  response_known_a :
+  assert property (rsp_valid_o |-> !$isunknown(rsp_o))
+  else $error("egress_rsp unknown");
+`endif
+
+endmodule

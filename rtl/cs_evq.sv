@@ -1,0 +1,699 @@
+// Input queues and lane issue. Each of the four input channels has a credit
+// queue and checks its events as they arrive. S and R lane operations issue
+// in acceptance order from an order FIFO of stream tags, with command and
+// scrub slots and the same-context hold, and the E lane takes every
+// egress_obs in the cycle after it arrives. A parameter load quiesces the
+// inputs by holding credits back until the lanes have drained.
+module cs_evq
+  import cs_pkg::*;
+#(
+    parameter cs_cfg_t CFG = CS_CFG_DEFAULT,
+    parameter type send_req_t = cs_send_req_t,
+    parameter type fb_in_t = cs_fb_in_t,
+    parameter type rx_pkt_t = cs_rx_pkt_t,
+    parameter type egress_obs_t = cs_egress_obs_t
+) (
+    input  logic                                         clk_i,
+    // The assertions' disable iff reads as a synchronous use to the linter.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  cs_param_t                                    params_i,
+    input  logic                                         init_done_i,
+    input  logic                                         send_valid_i,
+    input  send_req_t                                    send_req_i,
+    output logic                                         send_credit_o,
+    input  logic                                         fb_valid_i,
+    input  fb_in_t                                       fb_in_i,
+    output logic                                         fb_credit_o,
+    input  logic                                         rx_valid_i,
+    input  rx_pkt_t                                      rx_pkt_i,
+    output logic                                         rx_credit_o,
+    input  logic                                         egr_valid_i,
+    input  egress_obs_t                                  egr_obs_i,
+    output logic                                         egr_credit_o,
+    input  logic           [NUM_PORT_MAX-1:0][ECN_W-1:0] port_mark_i,
+    input  logic           [NUM_PORT_MAX-1:0][  T_W-1:0] port_mark_t_i,
+    output logic                                         s_valid_o,
+    output cs_s_issue_t                                  s_issue_o,
+    output logic                                         r_valid_o,
+    output cs_r_issue_t                                  r_issue_o,
+    output logic                                         e_valid_o,
+    output cs_egress_obs_t                               e_obs_o,
+    input  logic           [       CTX_W-1:0]            scrub_send_idx_i,
+    input  logic           [      FLOW_W-1:0]            scrub_flow_idx_i,
+    input  logic           [       CTX_W-1:0]            scrub_recv_idx_i,
+    input  logic                                         cmd_valid_i,
+    input  logic                                         cmd_s_en_i,
+    input  cs_s_issue_t                                  cmd_s_i,
+    input  logic                                         cmd_r_en_i,
+    input  cs_r_issue_t                                  cmd_r_i,
+    output logic                                         cmd_accept_o,
+    input  logic                                         quiesce_req_i,
+    output logic                                         quiesce_ack_o,
+    output logic           [             3:0]            err_valid_o,
+    output cs_err_t        [             3:0]            err_o,
+    output logic                                         hold_s_o,
+    output logic                                         hold_r_o
+);
+
+  localparam int unsigned DEPTH = CFG.queue_depth;
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned S_ORDER_DEPTH = 2 ** $clog2(2 * DEPTH + 1);
+  localparam int unsigned R_ORDER_DEPTH = 2 ** $clog2(DEPTH + 1);
+  localparam int unsigned GUARD_W = $clog2(CFG.scrub_guard + 1);
+  localparam logic [GUARD_W-1:0] GUARD_LIMIT = GUARD_W'(CFG.scrub_guard);
+
+  // Cycles from the last issue until a lane holds nothing
+  localparam int unsigned S_DRAIN = S_RSP + 1;
+  localparam int unsigned R_DRAIN = R_WB + 4;
+  localparam int unsigned E_DRAIN = E_LATENCY;
+  localparam int unsigned IDLE_W = $clog2(S_DRAIN + 1);
+
+  typedef enum logic [1:0] {
+    TAG_FB,
+    TAG_SEND,
+    TAG_S_CMD
+  } s_tag_e;
+
+  typedef enum logic {
+    TAG_RX,
+    TAG_R_CMD
+  } r_tag_e;
+
+  typedef struct packed {
+    send_req_t    req;
+    cs_mark_vec_t marks;
+    cs_status_e   status;
+  } send_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Acceptance checks
+  // ---------------------------------------------------------------------------
+
+  send_entry_t  send_entry;
+  cs_mark_vec_t send_marks;
+  cs_status_e   send_status;
+  logic         fb_push;
+  logic         rx_push;
+  logic         egr_push;
+  logic         fb_discard;
+  logic         rx_discard;
+  logic         egr_discard;
+
+  cs_evq_accept #(
+      .CFG         (CFG),
+      .send_req_t  (send_req_t),
+      .fb_in_t     (fb_in_t),
+      .rx_pkt_t    (rx_pkt_t),
+      .egress_obs_t(egress_obs_t)
+  ) u_accept (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .params_i     (params_i),
+      .send_valid_i (send_valid_i),
+      .fb_valid_i   (fb_valid_i),
+      .rx_valid_i   (rx_valid_i),
+      .egr_valid_i  (egr_valid_i),
+      .send_req_i   (send_req_i),
+      .fb_in_i      (fb_in_i),
+      .rx_pkt_i     (rx_pkt_i),
+      .egr_obs_i    (egr_obs_i),
+      .port_mark_i  (port_mark_i),
+      .port_mark_t_i(port_mark_t_i),
+      .send_marks_o (send_marks),
+      .send_status_o(send_status),
+      .fb_discard_o (fb_discard),
+      .rx_discard_o (rx_discard),
+      .egr_discard_o(egr_discard),
+      .err_valid_o  (err_valid_o),
+      .err_o        (err_o)
+  );
+
+  assign send_entry.req = send_req_i;
+  assign send_entry.marks = send_marks;
+  assign send_entry.status = send_status;
+  assign fb_push = fb_valid_i && !fb_discard;
+  assign rx_push = rx_valid_i && !rx_discard;
+  assign egr_push = egr_valid_i && !egr_discard;
+
+  // ---------------------------------------------------------------------------
+  // Queues
+  // ---------------------------------------------------------------------------
+
+  send_entry_t               send_head;
+  fb_in_t                    fb_head;
+  rx_pkt_t                   rx_head;
+  egress_obs_t               egr_head;
+  logic                      send_full;
+  logic                      fb_full;
+  logic                      rx_full;
+  logic                      egr_full;
+  logic                      send_empty;
+  logic                      fb_empty;
+  logic                      rx_empty;
+  logic                      egr_empty;
+  logic        [COUNT_W-1:0] send_count;
+  logic        [COUNT_W-1:0] fb_count;
+  logic        [COUNT_W-1:0] rx_count;
+  logic        [COUNT_W-1:0] egr_count;
+  logic                      send_pop;
+  logic                      fb_pop;
+  logic                      rx_pop;
+  logic                      egr_pop;
+
+  cs_credit_fifo #(
+      .T    (send_entry_t),
+      .DEPTH(DEPTH)
+  ) u_send_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (send_valid_i),
+      .data_i (send_entry),
+      .full_o (send_full),
+      .pop_i  (send_pop),
+      .data_o (send_head),
+      .empty_o(send_empty),
+      .count_o(send_count)
+  );
+
+  cs_credit_fifo #(
+      .T    (fb_in_t),
+      .DEPTH(DEPTH)
+  ) u_fb_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (fb_push),
+      .data_i (fb_in_i),
+      .full_o (fb_full),
+      .pop_i  (fb_pop),
+      .data_o (fb_head),
+      .empty_o(fb_empty),
+      .count_o(fb_count)
+  );
+
+  cs_credit_fifo #(
+      .T    (rx_pkt_t),
+      .DEPTH(DEPTH)
+  ) u_rx_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (rx_push),
+      .data_i (rx_pkt_i),
+      .full_o (rx_full),
+      .pop_i  (rx_pop),
+      .data_o (rx_head),
+      .empty_o(rx_empty),
+      .count_o(rx_count)
+  );
+
+  cs_credit_fifo #(
+      .T    (egress_obs_t),
+      .DEPTH(DEPTH)
+  ) u_egr_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (egr_push),
+      .data_i (egr_obs_i),
+      .full_o (egr_full),
+      .pop_i  (egr_pop),
+      .data_o (egr_head),
+      .empty_o(egr_empty),
+      .count_o(egr_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Credits
+  // ---------------------------------------------------------------------------
+
+  cs_evq_credit #(
+      .DEPTH(DEPTH)
+  ) u_send_credit (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_i(init_done_i),
+      .hold_i     (quiesce_req_i),
+      .freed_i    ({1'b0, send_pop}),
+      .valid_i    (send_valid_i),
+      .stored_i   (send_count),
+      .credit_o   (send_credit_o)
+  );
+
+  cs_evq_credit #(
+      .DEPTH(DEPTH)
+  ) u_fb_credit (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_i(init_done_i),
+      .hold_i     (quiesce_req_i),
+      .freed_i    (2'(fb_pop) + 2'(fb_discard)),
+      .valid_i    (fb_valid_i),
+      .stored_i   (fb_count),
+      .credit_o   (fb_credit_o)
+  );
+
+  cs_evq_credit #(
+      .DEPTH(DEPTH)
+  ) u_rx_credit (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_i(init_done_i),
+      .hold_i     (quiesce_req_i),
+      .freed_i    (2'(rx_pop) + 2'(rx_discard)),
+      .valid_i    (rx_valid_i),
+      .stored_i   (rx_count),
+      .credit_o   (rx_credit_o)
+  );
+
+  cs_evq_credit #(
+      .DEPTH(DEPTH)
+  ) u_egr_credit (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_i(init_done_i),
+      .hold_i     (quiesce_req_i),
+      .freed_i    (2'(egr_pop) + 2'(egr_discard)),
+      .valid_i    (egr_valid_i),
+      .stored_i   (egr_count),
+      .credit_o   (egr_credit_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Commands
+  // ---------------------------------------------------------------------------
+
+  logic cmd_busy_q;
+  logic cmd_s_pending_q;
+  logic cmd_r_pending_q;
+  logic cmd_enter;
+  logic s_cmd_issue;
+  logic r_cmd_issue;
+  logic cmd_s_left;
+  logic cmd_r_left;
+
+  // A command joins the order in the cycle it is first presented, behind
+  // every event accepted in that cycle.
+  assign cmd_enter = cmd_valid_i && !cmd_busy_q && init_done_i;
+  assign cmd_s_left = cmd_s_pending_q && !s_cmd_issue;
+  assign cmd_r_left = cmd_r_pending_q && !r_cmd_issue;
+  assign cmd_accept_o = (cmd_busy_q && !cmd_s_left && !cmd_r_left)
+      || (cmd_enter && !cmd_s_en_i && !cmd_r_en_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_busy_q      <= 1'b0;
+      cmd_s_pending_q <= 1'b0;
+      cmd_r_pending_q <= 1'b0;
+    end else if (cmd_enter) begin
+      cmd_busy_q      <= cmd_s_en_i || cmd_r_en_i;
+      cmd_s_pending_q <= cmd_s_en_i;
+      cmd_r_pending_q <= cmd_r_en_i;
+    end else begin
+      cmd_busy_q      <= cmd_busy_q && !cmd_accept_o;
+      cmd_s_pending_q <= cmd_s_left;
+      cmd_r_pending_q <= cmd_r_left;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // S lane
+  // ---------------------------------------------------------------------------
+
+  logic                                 scrub_enable;
+  s_tag_e                               s_push_tag    [3];
+  s_tag_e                               s_tag;
+  logic                                 s_order_empty;
+  logic   [$clog2(S_ORDER_DEPTH+1)-1:0] s_order_count;
+  logic                                 s_take;
+  logic                                 s_scrub;
+  logic                                 s_hold;
+  logic                                 s_timed;
+  logic   [                  CTX_W-1:0] s_ctx;
+  logic   [                    T_W-1:0] s_t;
+  logic   [                    T_W-1:0] s_newest_t_q;
+  logic   [                GUARD_W-1:0] s_guard_q;
+  logic                                 s_guard_force;
+
+  assign scrub_enable  = init_done_i && !quiesce_req_i;
+
+  assign s_push_tag[0] = TAG_FB;
+  assign s_push_tag[1] = TAG_SEND;
+  assign s_push_tag[2] = TAG_S_CMD;
+
+  cs_evq_order #(
+      .T     (s_tag_e),
+      .PUSHES(3),
+      .DEPTH (S_ORDER_DEPTH)
+  ) u_s_order (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i ({cmd_enter && cmd_s_en_i, send_valid_i, fb_push}),
+      .tag_i  (s_push_tag),
+      .pop_i  (s_take),
+      .head_o (s_tag),
+      .empty_o(s_order_empty),
+      .count_o(s_order_count)
+  );
+
+  // Candidate at the head of the order
+  always_comb begin
+    s_timed = 1'b0;
+    s_ctx   = '0;
+    s_t     = '0;
+    case (s_tag)
+      TAG_FB: begin
+        s_timed = 1'b1;
+        s_ctx   = fb_head.ctx;
+        s_t     = fb_head.t_ns;
+      end
+      TAG_SEND: begin
+        s_timed = (send_head.status == ST_OK);
+        s_ctx   = send_head.req.ctx;
+        s_t     = send_head.req.t_ns;
+      end
+      default: ;
+    endcase
+  end
+
+  cs_evq_hold #(
+      .WINDOW   (I_S),
+      .SPACING_W($bits(params_i.ctrl_interval))
+  ) u_s_hold (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .issue_i        (s_take && s_timed),
+      .issue_ctx_i    (s_ctx),
+      .issue_t_i      (s_t),
+      .spacing_i      (params_i.ctrl_interval),
+      .candidate_i    (!s_order_empty && s_timed),
+      .candidate_ctx_i(s_ctx),
+      .candidate_t_i  (s_t),
+      .hold_o         (s_hold)
+  );
+
+  // A scrub takes every slot in which nothing is queued, and the guard takes
+  // one slot from a waiting operation. A held cycle stays empty, which keeps
+  // the hold compare off the select of the issue record.
+  assign s_guard_force = scrub_enable && (s_guard_q >= GUARD_LIMIT);
+  assign s_take = !s_order_empty && !s_hold && !s_guard_force;
+  assign s_scrub = s_guard_force || (scrub_enable && s_order_empty);
+  assign s_cmd_issue = s_take && (s_tag == TAG_S_CMD);
+  assign fb_pop = s_take && (s_tag == TAG_FB);
+  assign send_pop = s_take && (s_tag == TAG_SEND);
+
+  always_comb begin
+    s_issue_o = '0;
+    if (s_scrub) begin
+      s_issue_o.op   = SOP_SCRUB;
+      s_issue_o.ctx  = scrub_send_idx_i;
+      s_issue_o.flow = scrub_flow_idx_i;
+    end else begin
+      case (s_tag)
+        TAG_FB: begin
+          s_issue_o.op   = SOP_FB;
+          s_issue_o.ctx  = fb_head.ctx;
+          s_issue_o.ece  = fb_head.ece;
+          s_issue_o.cap8 = fb_head.cap8;
+          s_issue_o.t_ns = fb_head.t_ns;
+        end
+        TAG_SEND: begin
+          s_issue_o.op          = (send_head.status == ST_OK) ? SOP_SEND : SOP_SKIP;
+          s_issue_o.skip_status = send_head.status;
+          s_issue_o.ctx         = send_head.req.ctx;
+          s_issue_o.flow        = send_head.req.flow;
+          s_issue_o.bytes       = send_head.req.bytes;
+          s_issue_o.t_ns        = send_head.req.t_ns;
+          s_issue_o.marks       = send_head.marks;
+        end
+        default: begin
+          s_issue_o = cmd_s_i;
+          if (cmd_s_i.op == SOP_READ) begin
+            s_issue_o.t_ns = s_newest_t_q;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign s_valid_o = s_take || s_scrub;
+  assign hold_s_o  = s_hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s_newest_t_q <= '0;
+      s_guard_q    <= '0;
+    end else begin
+      if (s_take && (s_tag != TAG_S_CMD) && (s_t > s_newest_t_q)) begin
+        s_newest_t_q <= s_t;
+      end
+      if (s_scrub) begin
+        s_guard_q <= '0;
+      end else if (scrub_enable && !s_guard_force) begin
+        s_guard_q <= s_guard_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // R lane
+  // ---------------------------------------------------------------------------
+
+  r_tag_e                               r_push_tag    [2];
+  r_tag_e                               r_tag;
+  logic                                 r_order_empty;
+  logic   [$clog2(R_ORDER_DEPTH+1)-1:0] r_order_count;
+  logic                                 r_take;
+  logic                                 r_scrub;
+  logic                                 r_hold;
+  logic                                 r_timed;
+  logic   [                GUARD_W-1:0] r_guard_q;
+  logic                                 r_guard_force;
+
+  assign r_push_tag[0] = TAG_RX;
+  assign r_push_tag[1] = TAG_R_CMD;
+
+  cs_evq_order #(
+      .T     (r_tag_e),
+      .PUSHES(2),
+      .DEPTH (R_ORDER_DEPTH)
+  ) u_r_order (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i ({cmd_enter && cmd_r_en_i, rx_push}),
+      .tag_i  (r_push_tag),
+      .pop_i  (r_take),
+      .head_o (r_tag),
+      .empty_o(r_order_empty),
+      .count_o(r_order_count)
+  );
+
+  assign r_timed = (r_tag == TAG_RX);
+
+  cs_evq_hold #(
+      .WINDOW   (I_R),
+      .SPACING_W(WIN_W)
+  ) u_r_hold (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .issue_i        (r_take && r_timed),
+      .issue_ctx_i    (rx_head.ctx),
+      .issue_t_i      (rx_head.t_ns),
+      .spacing_i      (params_i.w_min),
+      .candidate_i    (!r_order_empty && r_timed),
+      .candidate_ctx_i(rx_head.ctx),
+      .candidate_t_i  (rx_head.t_ns),
+      .hold_o         (r_hold)
+  );
+
+  assign r_guard_force = scrub_enable && (r_guard_q >= GUARD_LIMIT);
+  assign r_take = !r_order_empty && !r_hold && !r_guard_force;
+  assign r_scrub = r_guard_force || (scrub_enable && r_order_empty);
+  assign r_cmd_issue = r_take && (r_tag == TAG_R_CMD);
+  assign rx_pop = r_take && r_timed;
+
+  always_comb begin
+    r_issue_o = '0;
+    if (r_scrub) begin
+      r_issue_o.op  = ROP_SCRUB;
+      r_issue_o.ctx = scrub_recv_idx_i;
+    end else if (r_timed) begin
+      r_issue_o.op    = ROP_PKT;
+      r_issue_o.ctx   = rx_head.ctx;
+      r_issue_o.ecn   = rx_head.ecn;
+      r_issue_o.cap8  = rx_head.cap8;
+      r_issue_o.bytes = rx_head.bytes;
+      r_issue_o.t_ns  = rx_head.t_ns;
+    end else begin
+      r_issue_o = cmd_r_i;
+    end
+  end
+
+  assign r_valid_o = r_take || r_scrub;
+  assign hold_r_o  = r_hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_guard_q <= '0;
+    end else if (r_scrub) begin
+      r_guard_q <= '0;
+    end else if (scrub_enable && !r_guard_force) begin
+      r_guard_q <= r_guard_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // E lane
+  // ---------------------------------------------------------------------------
+
+  assign egr_pop   = !egr_empty;
+  assign e_valid_o = !egr_empty;
+
+  always_comb begin
+    e_obs_o               = '0;
+    e_obs_o.port          = egr_head.port;
+    e_obs_o.queued        = egr_head.queued;
+    e_obs_o.drained_bytes = egr_head.drained_bytes;
+    e_obs_o.pkt_ecn       = egr_head.pkt_ecn;
+    e_obs_o.pkt_cap8      = egr_head.pkt_cap8;
+    e_obs_o.t_ns          = egr_head.t_ns;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Quiesce
+  // ---------------------------------------------------------------------------
+
+  logic [IDLE_W-1:0] s_idle_q;
+  logic [IDLE_W-1:0] r_idle_q;
+  logic [IDLE_W-1:0] e_idle_q;
+  logic              queues_empty;
+  logic              lanes_drained;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s_idle_q <= IDLE_W'(S_DRAIN);
+      r_idle_q <= IDLE_W'(R_DRAIN);
+      e_idle_q <= IDLE_W'(E_DRAIN);
+    end else begin
+      if (s_valid_o) begin
+        s_idle_q <= IDLE_W'(1);
+      end else if (s_idle_q < IDLE_W'(S_DRAIN)) begin
+        s_idle_q <= s_idle_q + 1'b1;
+      end
+      if (r_valid_o) begin
+        r_idle_q <= IDLE_W'(1);
+      end else if (r_idle_q < IDLE_W'(R_DRAIN)) begin
+        r_idle_q <= r_idle_q + 1'b1;
+      end
+      if (e_valid_o) begin
+        e_idle_q <= IDLE_W'(1);
+      end else if (e_idle_q < IDLE_W'(E_DRAIN)) begin
+        e_idle_q <= e_idle_q + 1'b1;
+      end
+    end
+  end
+
+  assign queues_empty = send_empty && fb_empty && rx_empty && egr_empty && s_order_empty
+      && r_order_empty && !cmd_busy_q;
+  assign lanes_drained = (s_idle_q == IDLE_W'(S_DRAIN)) && (r_idle_q == IDLE_W'(R_DRAIN))
+      && (e_idle_q == IDLE_W'(E_DRAIN));
+  assign quiesce_ack_o = quiesce_req_i && queues_empty && lanes_drained;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  if (CFG.queue_depth < 1 || CFG.scrub_guard < 1) begin : g_cfg_check
+    $error("cs_evq needs queue_depth and scrub_guard of at least 1");
+  end
+  if (CFG.num_ctx > 2 ** CTX_W || CFG.num_flow > 2 ** FLOW_W || CFG.num_port > NUM_PORT_MAX)
+  begin : g_size_check
+    $error("cs_evq: configured sizes exceed the index fields");
+  end
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); inputs_known_a :
+  assert property (!$isunknown(
+      {send_valid_i, fb_valid_i, rx_valid_i, egr_valid_i, cmd_valid_i, quiesce_req_i, init_done_i}
+  ))
+  else $error("control input unknown");
+
+  no_push_when_full_a :
+  assert property (!(send_valid_i && send_full) && !(fb_push && fb_full) && !(rx_push && rx_full)
+      && !(egr_push && egr_full))
+  else $error("push into a full queue");
+
+  no_pop_when_empty_a :
+  assert property (!(send_pop && send_empty) && !(fb_pop && fb_empty) && !(rx_pop && rx_empty)
+      && !(egr_pop && egr_empty))
+  else $error("pop from an empty queue");
+
+  s_tag_backed_a :
+  assert property (!s_order_empty |-> (s_tag == TAG_FB && !fb_empty)
+      || (s_tag == TAG_SEND && !send_empty) || (s_tag == TAG_S_CMD && cmd_s_pending_q))
+  else $error("S order tag without its entry");
+
+  r_tag_backed_a :
+  assert property (!r_order_empty |-> (r_tag == TAG_RX && !rx_empty)
+      || (r_tag == TAG_R_CMD && cmd_r_pending_q))
+  else $error("R order tag without its entry");
+
+  order_counts_a :
+  assert property (32'(s_order_count) == 32'(send_count) + 32'(fb_count) + 32'(cmd_s_pending_q)
+      && 32'(r_order_count) == 32'(rx_count) + 32'(cmd_r_pending_q))
+  else $error("order FIFO count disagrees with the queues");
+
+  nothing_before_init_a :
+  assert property (!init_done_i |-> !s_valid_o && !r_valid_o && !e_valid_o && !cmd_accept_o)
+  else $error("issue before init_done");
+
+  egress_never_waits_a :
+  assert property (egr_count <= COUNT_W'(1))
+  else $error("egress_obs waited in its queue");
+
+  no_scrub_in_quiesce_a :
+  assert property (quiesce_req_i |-> !s_scrub && !r_scrub)
+  else $error("scrub slot during quiesce");
+
+  scrub_guard_a :
+  assert property (32'(s_guard_q) <= CFG.scrub_guard && 32'(r_guard_q) <= CFG.scrub_guard)
+  else $error("scrub guard overran");
+
+  cmd_held_a :
+  assert property (cmd_busy_q |-> cmd_valid_i && $stable(
+      cmd_s_en_i
+  ) && $stable(
+      cmd_r_en_i
+  ) && $stable(
+      cmd_s_i
+  ) && $stable(
+      cmd_r_i
+  ))
+  else $error("command changed before cmd_accept_o");
+
+  cmd_accept_single_a :
+  assert property (cmd_accept_o |-> cmd_valid_i)
+  else $error("cmd_accept_o without a command");
+
+  outputs_known_a :
+  assert property (!$isunknown(
+      {
+        s_valid_o,
+        r_valid_o,
+        e_valid_o,
+        cmd_accept_o,
+        quiesce_ack_o,
+        err_valid_o,
+        hold_s_o,
+        hold_r_o,
+        send_credit_o,
+        fb_credit_o,
+        rx_credit_o,
+        egr_credit_o
+      }
+  ))
+  else $error("control output unknown");
+`endif
+
+endmodule
