@@ -1,0 +1,654 @@
+// SFQ pacer of the send lane, stages 10 to 18.
+// Stages 10 and 11 form the virtual-clock increment and the idle-credit burst,
+// and stage 12 selects the new V, so V moves in one cycle like any forwarded
+// field. Stage 13 applies the flow's binding and finish tag and yields the
+// lead s - V. The wait lead / r' comes from the reciprocal of r', started at
+// stage 10, and stage 17 clamps the deadline to the flow's last one.
+module cs_pacer
+  import cs_pkg::*;
+#(
+    // Sizes do not change the pacer. The parameter keeps the port list of
+    // the send-lane units alike.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter cs_cfg_t CFG = CS_CFG_DEFAULT
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  logic                               clk_i,
+    // The assertions' disable iff reads as a synchronous use to the linter.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                               rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only the idle credit cap is read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cs_param_t                          params_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                               in_valid_i,
+    input  cs_s_op_t                           in_op_i,
+    // Each home stage reads only its own range of positions.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cs_srow_t     [S_VIEW_HI:S_VIEW_LO] send_view_i,
+    input  cs_frow_t     [F_VIEW_HI:F_VIEW_LO] flow_view_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output cs_srow_t     [   S_WB_SEND:S_VINC] pacer_send_view_o,
+    output cs_frow_t     [S_WB_FLOW:F_VIEW_LO] pacer_flow_view_o,
+    output logic                               wb_send_valid_o,
+    output logic         [          CTX_W-1:0] wb_send_ctx_o,
+    output cs_srow_t                           wb_send_row_o,
+    output logic                               wb_flow_valid_o,
+    output logic         [         FLOW_W-1:0] wb_flow_idx_o,
+    output cs_frow_t                           wb_flow_row_o,
+    output logic                               send_rsp_valid_o,
+    output cs_send_rsp_t                       send_rsp_o,
+    output logic                               done_valid_o,
+    output cs_s_done_t                         done_o,
+    output logic                               err_valid_o,
+    output cs_err_t                            err_o
+);
+
+  // Virtual-clock formats
+  localparam int unsigned DT_W = 40;  // dt clipped to 2^40 - 1 ns
+  localparam int unsigned INV_NS_W = 31;
+  localparam int unsigned RATE_NS_SHIFT = 24;
+  localparam int unsigned RATE_NS_W = RATE_W + INV_NS_W - RATE_NS_SHIFT;  // B/ns, LSB 2^-52
+  localparam int unsigned SERVICE_SHIFT = 44;  // B/ns * ns to 56.8 bytes
+  localparam int unsigned IDLE_W = $bits(params_i.idle_cap);
+  localparam int unsigned BYTE_FRAC_W = VT_FRAC_W;
+
+  // Wait formats
+  localparam int unsigned MANT_W = 16;
+  localparam int unsigned EXP_W = $clog2(VT_W);
+  localparam int unsigned RECIP_EXP_W = $clog2(RATE_W);
+  localparam int unsigned FOLD_W = 2 * MANT_W;
+  localparam int unsigned FACTOR_W = MANT_W + 1;  // 10^9 / r' mantissa, 17 bits
+  localparam int unsigned WAIT_PRODUCT_W = MANT_W + FACTOR_W;
+  localparam int unsigned SHIFT_W = 8;  // signed exponent of the wait product
+  localparam int signed WAIT_BIAS = 5;
+  localparam int signed SHIFT_LOW = -34;  // below this the wait rounds to 0
+  localparam int signed SHIFT_HIGH = 32;  // above this the wait overflows
+  localparam int unsigned PLACE_W = WAIT_PRODUCT_W + SHIFT_HIGH - SHIFT_LOW;
+  localparam int unsigned PLACE_SHIFT_W = $clog2(SHIFT_HIGH - SHIFT_LOW + 1);
+
+  localparam logic [INV_NS_W-1:0] NS_TO_SECS = INV_NS_W'(INV_NS);
+  // round(10^9 / 2^14)
+  localparam logic [MANT_W-1:0] GIGA = MANT_W'(61035);
+  localparam logic [T_W-1:0] TIME_MAX = '1;
+  localparam logic [DT_W-1:0] DT_MAX = '1;
+
+  // Nearest older operation of the same row among the set match bits
+  function automatic logic [S_FWD_SEND:1] nearest_send(logic [S_FWD_SEND:1] match);
+    return match & (~match + 1'b1);
+  endfunction
+
+  function automatic logic [S_FWD_FLOW:1] nearest_flow(logic [S_FWD_FLOW:1] match);
+    return match & (~match + 1'b1);
+  endfunction
+
+  // F is ahead of V when (F - V) mod 2^64 is below 2^63
+  function automatic logic ahead(logic [VT_W-1:0] finish, logic [VT_W-1:0] vt);
+    logic [VT_W-1:0] difference;
+    difference = finish - vt;
+    return !difference[VT_W-1];
+  endfunction
+
+  // Late stages carry only what the wait, the clamp and the answers need
+  typedef struct packed {
+    cs_sop_e                 op;
+    cs_status_e              status;
+    cs_cause_e               cause;
+    cs_source_e              source;
+    logic [FLOW_W-1:0]       index;
+    logic [CTX_W-1:0]        ctx;
+    logic [FLOW_W-1:0] flow;
+    logic [T_W-1:0]          t_ns;
+    logic [ECN_W-1:0]        first_hop_mark;
+    logic                    paced;
+    logic [S_FWD_FLOW:1]     match_flow;
+    cs_frow_t                frow;
+    cs_s_done_t              done;
+    logic [T_W-1:0]          deadline;
+  } late_t;
+
+  // ---------------------------------------------------------------------------
+  // Stage registers
+  // ---------------------------------------------------------------------------
+
+  logic [S_RSP:S_VINC+1] valid_q;
+  cs_s_op_t op11_q;
+  cs_s_op_t op12_q;
+  // The full record ends at stage 13, and some of its fields were used earlier.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cs_s_op_t op13_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  late_t [S_RSP:S_FHOME+1] late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[S_RSP-1:S_VINC+1], in_valid_i};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 10: rate in bytes per ns, reciprocal of r'
+  // ---------------------------------------------------------------------------
+
+  // The product is below 2^85, so the rate in B/ns fits in 61 bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RATE_W+INV_NS_W-1:0] rate_scaled;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RATE_NS_W-1:0] rate_ns_q;
+
+  assign rate_scaled = (RATE_W + INV_NS_W)'(in_op_i.r_in) * (RATE_W + INV_NS_W)'(NS_TO_SECS);
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      op11_q <= in_op_i;
+      rate_ns_q <= rate_scaled[RATE_NS_SHIFT+:RATE_NS_W];
+    end
+  end
+
+  logic recip_valid;
+  logic [MANT_W-1:0] recip_mant;
+  logic [RECIP_EXP_W-1:0] recip_exp;
+  logic recip_zero;
+
+  cs_recip #(
+      .IN_W (RATE_W),
+      .OUT_W(MANT_W)
+  ) u_recip (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(in_valid_i),
+      .x_i    (in_op_i.srow.r),
+      .valid_o(recip_valid),
+      .mant_o (recip_mant),
+      .exp_o  (recip_exp),
+      .zero_o (recip_zero)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 11: increment r_in * dt and the idle-credit burst
+  // ---------------------------------------------------------------------------
+
+  logic [DT_W-1:0] dt_clipped;
+  // Both products stay below 2^101, so the increments fit in 57 bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RATE_NS_W+DT_W-1:0] increment_full;
+  logic [RATE_NS_W+IDLE_W-1:0] service_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [VT_W-1:0] increment;
+  logic [VT_W-1:0] service;
+  logic [VT_W-1:0] packet;
+  logic [VT_W-1:0] burst;
+  logic [VT_W:0] margin;
+
+  logic [VT_W-1:0] increment_q;
+  logic [VT_W-1:0] burst_q;
+  logic [VT_W-1:0] shortest_q;
+  logic [VT_W-1:0] margin_q;
+  logic margin_positive_q;
+  logic idle_q;
+
+  assign dt_clipped = (op11_q.dt_send[T_W-1:DT_W] != '0) ? DT_MAX : op11_q.dt_send[DT_W-1:0];
+  assign increment_full = (RATE_NS_W + DT_W)'(rate_ns_q) * (RATE_NS_W + DT_W)'(dt_clipped);
+  assign service_full = (RATE_NS_W + IDLE_W)'(rate_ns_q) * (RATE_NS_W + IDLE_W)'(params_i.idle_cap);
+  assign increment = VT_W'(increment_full >> SERVICE_SHIFT);
+  assign service = VT_W'(service_full >> SERVICE_SHIFT);
+  assign packet = VT_W'(op11_q.issue.bytes) << BYTE_FRAC_W;
+  assign burst = (service > packet) ? service : packet;
+  assign margin = {1'b0, increment} - {1'b0, burst};
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[S_VINC+1]) begin
+      op12_q <= op11_q;
+      increment_q <= increment;
+      burst_q <= burst;
+      shortest_q <= margin[VT_W] ? increment : burst;
+      margin_q <= margin[VT_W-1:0];
+      margin_positive_q <= !margin[VT_W] && (margin[VT_W-1:0] != '0);
+      idle_q <= op11_q.dt_send > T_W'(params_i.idle_cap);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 12: home of V
+  // ---------------------------------------------------------------------------
+
+  logic [S_FWD_SEND:1] vt_pick;
+  logic [VT_W-1:0] vt_forward;
+  logic [VT_W-1:0] vt_old;
+
+  assign vt_pick = nearest_send(op12_q.match_send);
+
+  always_comb begin
+    vt_forward = '0;
+    for (int k = 1; k <= S_FWD_SEND; k++) begin
+      vt_forward |= send_view_i[S_VHOME+k].vt & {VT_W{vt_pick[k]}};
+    end
+  end
+
+  assign vt_old = (vt_pick != '0) ? vt_forward : op12_q.srow.vt;
+
+  // The idle branch reads the flow's F one stage before its home. Positions
+  // 14 and up are final. The operation at position 13 can only be a FLOW_JOIN
+  // or a send of another aggregate, because a same-aggregate send that old
+  // is held at issue. A join leaves F reading as V for this aggregate, and
+  // such a send leaves this aggregate's view of the binding as it was.
+  logic [S_FWD_FLOW:1] idle_pick;
+  logic [FROW_W-1:0] idle_forward;
+  // The last deadline is not final here and not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cs_frow_t idle_row;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic joined_ahead;
+  logic finish_valid;
+  logic finish_ahead;
+  logic [VT_W-1:0] finish;
+  logic [VT_W-1:0] past_margin;
+  logic [VT_W-1:0] plain_vt;
+  logic [VT_W-1:0] credit_vt;
+  logic [VT_W-1:0] short_vt;
+  logic [VT_W-1:0] vt_new;
+
+  assign idle_pick = nearest_flow({op12_q.match_flow[S_FWD_FLOW:2], 1'b0});
+
+  always_comb begin
+    idle_forward = '0;
+    for (int k = 2; k <= S_FWD_FLOW; k++) begin
+      idle_forward |= flow_view_i[S_VHOME+k] & {FROW_W{idle_pick[k]}};
+    end
+  end
+
+  assign idle_row = (idle_pick != '0) ? cs_frow_t'(idle_forward) : op12_q.frow;
+  assign joined_ahead = op12_q.match_flow[1] && valid_q[S_FHOME]
+      && op13_q.issue.op == SOP_JOIN && op13_q.srow.cfg.open;
+  assign finish_valid = !joined_ahead && idle_row.binding.bound && !idle_row.binding.lost
+      && idle_row.binding.ctx == op12_q.issue.ctx
+      && idle_row.binding.epoch == op12_q.srow.cfg.epoch;
+  assign finish = idle_row.finish;
+  assign finish_ahead = finish_valid && ahead(finish, vt_old);
+
+  // Candidates, formed in parallel
+  assign past_margin = finish - vt_old - margin_q;
+  assign plain_vt = vt_old + increment_q;
+  assign credit_vt = finish + burst_q;
+  assign short_vt = vt_old + shortest_q;
+
+  always_comb begin
+    vt_new = vt_old;
+    if (op12_q.issue.op == SOP_OPEN) begin
+      vt_new = '0;
+    end else if (op12_q.advance) begin
+      if (!idle_q) begin
+        vt_new = plain_vt;
+      end else if (!finish_ahead) begin
+        vt_new = short_vt;
+      end else if (margin_positive_q && past_margin[VT_W-1]) begin
+        vt_new = credit_vt;
+      end else begin
+        vt_new = plain_vt;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[S_VHOME]) begin
+      op13_q <= op12_q;
+      op13_q.srow.vt <= vt_new;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 13: home of F and the binding, sender row written back
+  // ---------------------------------------------------------------------------
+
+  logic [S_FWD_FLOW:1] flow_pick;
+  logic [FROW_W-1:0] flow_forward;
+  cs_frow_t flow_old;
+  logic [VT_W-1:0] vt;
+  logic [VT_W-1:0] tag;
+  logic [VT_W-1:0] tag_lead;
+  logic tag_valid;
+  logic bound_here;
+  logic claim;
+  logic is_send;
+  logic open_send;
+  logic [VT_W-1:0] bytes_scaled;
+  cs_fbind_t binding_new;
+  // Only open, mode and epoch are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cs_scfg_t config_now;
+  /* verilator lint_on UNUSEDSIGNAL */
+  late_t late13;
+
+  assign flow_pick = nearest_flow(op13_q.match_flow);
+
+  always_comb begin
+    flow_forward = '0;
+    for (int k = 1; k <= S_FWD_FLOW; k++) begin
+      flow_forward |= flow_view_i[S_FHOME+k] & {FROW_W{flow_pick[k]}};
+    end
+  end
+
+  assign flow_old = (flow_pick != '0) ? cs_frow_t'(flow_forward) : op13_q.frow;
+  assign vt = op13_q.srow.vt;
+  assign config_now = op13_q.srow.cfg;
+  assign is_send = op13_q.issue.op == SOP_SEND;
+  assign open_send = is_send && op13_q.status == ST_OK;
+  assign bound_here = flow_old.binding.bound && flow_old.binding.ctx == op13_q.issue.ctx;
+  assign claim = !flow_old.binding.bound && flow_old.binding.lost;
+  assign tag_valid = bound_here && !flow_old.binding.lost
+      && flow_old.binding.epoch == config_now.epoch;
+  assign tag = tag_valid ? flow_old.finish : vt;
+  assign tag_lead = tag - vt;
+  assign bytes_scaled = VT_W'(op13_q.issue.bytes) << BYTE_FRAC_W;
+
+  always_comb begin
+    binding_new = '0;
+    binding_new.bound = 1'b1;
+    binding_new.ctx = op13_q.issue.ctx;
+    binding_new.epoch = config_now.epoch;
+  end
+
+  always_comb begin
+    late13 = '0;
+    late13.op = op13_q.issue.op;
+    late13.status = op13_q.status;
+    late13.cause = op13_q.cause;
+    late13.ctx = op13_q.issue.ctx;
+    late13.flow = op13_q.issue.flow;
+    late13.t_ns = op13_q.issue.t_ns;
+    late13.first_hop_mark = op13_q.first_hop_mark;
+    late13.match_flow = op13_q.match_flow;
+    late13.frow = flow_old;
+    late13.deadline = op13_q.issue.t_ns;
+
+    // Binding, then s = max(F, V) and F = s + bytes
+    if (open_send && !(bound_here || claim)) begin
+      late13.status = ST_UNBOUND;
+      if (late13.cause == ERR_NONE) late13.cause = ERR_UNBOUND;
+    end else if (open_send && op13_q.advance) begin
+      late13.paced = 1'b1;
+      late13.frow.binding = binding_new;
+      if (!tag_lead[VT_W-1]) begin
+        late13.frow.finish = tag + bytes_scaled;
+      end else begin
+        late13.frow.finish = vt + bytes_scaled;
+      end
+    end
+
+    if (op13_q.issue.op == SOP_JOIN) begin
+      if (config_now.open) begin
+        late13.frow.binding = binding_new;
+        late13.frow.finish  = vt;
+      end else begin
+        late13.done.status = CST_NOT_OPEN;
+      end
+    end
+
+    // Command results
+    if (op13_q.issue.op == SOP_READ) begin
+      late13.done.r = op13_q.srow.r;
+      late13.done.tx_ece = op13_q.srow.sig.tx_ece;
+      if (!config_now.open) late13.done.regime = REGIME_CLOSED;
+      else if (config_now.mode != MODE_MBECN) late13.done.regime = REGIME_UNPACED;
+      else if (op13_q.srow.sig.ss_done) late13.done.regime = REGIME_AVOIDANCE;
+      else late13.done.regime = REGIME_SLOW_START;
+      late13.done.age_fb   = cs_elapsed(op13_q.issue.t_ns, op13_q.srow.t_fb);
+      late13.done.age_loc  = cs_elapsed(op13_q.issue.t_ns, op13_q.srow.t_loc);
+      late13.done.age_cap  = cs_elapsed(op13_q.issue.t_ns, op13_q.srow.t_cap);
+      late13.done.age_ctrl = cs_elapsed(op13_q.issue.t_ns, op13_q.srow.t_ctrl);
+    end
+
+    // Error record
+    late13.index = FLOW_W'(op13_q.issue.ctx);
+    if (late13.cause == ERR_DBE) begin
+      late13.source = SRC_SLANE;
+      if (op13_q.mem.flow_dbe && !op13_q.mem.send_dbe) late13.index = op13_q.issue.flow;
+    end else if (is_send) begin
+      late13.source = SRC_SEND;
+      if (late13.cause == ERR_UNBOUND) late13.index = op13_q.issue.flow;
+    end else if (op13_q.issue.op == SOP_FB) begin
+      late13.source = SRC_FB;
+    end else begin
+      late13.source = SRC_SLANE;
+    end
+  end
+
+  // The lead is 0 unless F is ahead of V, and then below 2^63
+  logic [VT_W-1:0] lead;
+  logic [VT_W-1:0] lead_q;
+
+  assign lead = (late13.paced && !tag_lead[VT_W-1]) ? tag_lead : '0;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[S_FHOME]) begin
+      late_q[S_FHOME+1] <= late13;
+      lead_q <= lead;
+    end
+  end
+
+  assign wb_send_valid_o = valid_q[S_WB_SEND] && !(op13_q.issue.op inside {SOP_SKIP, SOP_NONE});
+  assign wb_send_ctx_o   = op13_q.issue.ctx;
+  assign wb_send_row_o   = op13_q.srow;
+
+  // ---------------------------------------------------------------------------
+  // Stage 14: normalize the lead, fold 10^9 into 1/r'
+  // ---------------------------------------------------------------------------
+
+  logic [EXP_W:0][VT_W-1:0] lead_shifted;
+  logic [EXP_W-1:0] lead_zeros;
+  logic [FOLD_W-1:0] fold;
+  logic fold_top;
+
+  assign lead_shifted[EXP_W] = lead_q;
+
+  for (genvar level = EXP_W - 1; level >= 0; level--) begin : g_normalize
+    localparam int unsigned STEP = 1 << level;
+
+    assign lead_zeros[level] = (lead_shifted[level+1][VT_W-1-:STEP] == '0);
+    assign lead_shifted[level] = lead_zeros[level] ? lead_shifted[level+1] << STEP
+        : lead_shifted[level+1];
+  end
+
+  assign fold = FOLD_W'(recip_mant) * FOLD_W'(GIGA);
+  assign fold_top = fold[FOLD_W-1];
+
+  logic [MANT_W-1:0] lead_mant_q;
+  logic [EXP_W-1:0] lead_exp_q;
+  logic lead_zero_q;
+  logic [FACTOR_W-1:0] factor_q;
+  logic fold_top_q;
+  logic [RECIP_EXP_W-1:0] recip_exp_q;
+  logic rate_zero_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[S_FHOME+1]) begin
+      late_q[S_FHOME+2] <= late_q[S_FHOME+1];
+      lead_mant_q <= lead_shifted[0][VT_W-1-:MANT_W];
+      lead_exp_q <= EXP_W'(VT_W - 1) - lead_zeros;
+      lead_zero_q <= (lead_q == '0);
+      factor_q <= fold_top ? fold[FOLD_W-1-:FACTOR_W] : fold[FOLD_W-2-:FACTOR_W];
+      fold_top_q <= fold_top;
+      recip_exp_q <= recip_exp;
+      rate_zero_q <= recip_zero;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 15: wait product and its exponent
+  // ---------------------------------------------------------------------------
+
+  logic signed [SHIFT_W-1:0] wait_shift;
+
+  assign wait_shift = SHIFT_W'(lead_exp_q) + SHIFT_W'(fold_top_q) - SHIFT_W'(recip_exp_q)
+      + SHIFT_W'(WAIT_BIAS);
+
+  logic [WAIT_PRODUCT_W-1:0] wait_product_q;
+  logic [PLACE_SHIFT_W-1:0] wait_place_q;
+  logic wait_over_q;
+  logic wait_under_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[S_FHOME+2]) begin
+      late_q[S_FHOME+3] <= late_q[S_FHOME+2];
+      wait_product_q <= WAIT_PRODUCT_W'(lead_mant_q) * WAIT_PRODUCT_W'(factor_q);
+      wait_place_q <= PLACE_SHIFT_W'(wait_shift - SHIFT_W'(SHIFT_LOW));
+      wait_over_q <= !lead_zero_q && (rate_zero_q || wait_shift > SHIFT_W'(SHIFT_HIGH));
+      wait_under_q <= lead_zero_q || wait_shift < SHIFT_W'(SHIFT_LOW);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 16: scale the wait and add t
+  // ---------------------------------------------------------------------------
+
+  // Bit -SHIFT_LOW of the placed product has weight 1 ns. The bit below it
+  // rounds, and the top bit means the wait does not fit in 64 bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PLACE_W-1:0] placed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [T_W-1:0] wait_ns;
+  logic wait_round;
+  logic [T_W:0] deadline_sum;
+  logic [T_W-1:0] deadline_raw;
+
+  assign placed = PLACE_W'(wait_product_q) << wait_place_q;
+  assign wait_ns = wait_under_q ? '0 : placed[-SHIFT_LOW+:T_W];
+  assign wait_round = !wait_under_q && placed[-SHIFT_LOW-1];
+  assign deadline_sum = {1'b0, late_q[S_FHOME+3].t_ns} + {1'b0, wait_ns} + (T_W + 1)'(wait_round);
+  assign deadline_raw = (wait_over_q || placed[PLACE_W-1] || deadline_sum[T_W]) ? TIME_MAX
+      : deadline_sum[T_W-1:0];
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[S_FHOME+3]) begin
+      late_q[S_DHOME] <= late_q[S_FHOME+3];
+      late_q[S_DHOME].deadline <= late_q[S_FHOME+3].paced ? deadline_raw : late_q[S_FHOME+3].t_ns;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 17: home of the last deadline
+  // ---------------------------------------------------------------------------
+
+  logic [S_FWD_FLOW:1] deadline_pick;
+  logic [T_W-1:0] deadline_forward;
+  logic [T_W-1:0] deadline_old;
+  late_t late17;
+
+  assign deadline_pick = nearest_flow(late_q[S_DHOME].match_flow);
+
+  always_comb begin
+    deadline_forward = '0;
+    for (int k = 1; k <= S_FWD_FLOW; k++) begin
+      deadline_forward |= flow_view_i[S_DHOME+k].last_deadline & {T_W{deadline_pick[k]}};
+    end
+  end
+
+  assign deadline_old = (deadline_pick != '0) ? deadline_forward
+      : late_q[S_DHOME].frow.last_deadline;
+
+  always_comb begin
+    late17 = late_q[S_DHOME];
+    late17.frow.last_deadline = deadline_old;
+    if (late17.paced) begin
+      if (deadline_old > late17.deadline) late17.deadline = deadline_old;
+      late17.frow.last_deadline = late17.deadline;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[S_DHOME]) begin
+      late_q[S_RSP] <= late17;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 18: answers and the flow row written back
+  // ---------------------------------------------------------------------------
+
+  // The clamp's inputs end at stage 17.
+  /* verilator lint_off UNUSEDSIGNAL */
+  late_t last;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign last = late_q[S_RSP];
+
+  assign send_rsp_valid_o = valid_q[S_RSP] && (last.op inside {SOP_SEND, SOP_SKIP});
+  assign send_rsp_o.status = last.status;
+  assign send_rsp_o.ctx = last.ctx;
+  assign send_rsp_o.flow = last.flow;
+  assign send_rsp_o.deadline_ns = last.deadline;
+  assign send_rsp_o.first_hop_mark = last.first_hop_mark;
+
+  assign wb_flow_valid_o = valid_q[S_WB_FLOW] && (last.op inside {SOP_SEND, SOP_JOIN, SOP_SCRUB});
+  assign wb_flow_idx_o = last.flow;
+  assign wb_flow_row_o = last.frow;
+
+  assign done_o = last.done;
+
+  assign done_valid_o = valid_q[S_RSP] && (last.op inside {SOP_OPEN, SOP_CLOSE, SOP_JOIN, SOP_READ});
+
+  assign err_valid_o = valid_q[S_RSP] && last.cause != ERR_NONE;
+  assign err_o.cause = last.cause;
+  assign err_o.source = last.source;
+  assign err_o.index = last.index;
+  assign err_o.t_ns = last.t_ns;
+
+  // Views: position p is the operation p stages past issue
+  assign pacer_send_view_o[S_VINC] = in_op_i.srow;
+  assign pacer_send_view_o[S_VINC+1] = op11_q.srow;
+  assign pacer_send_view_o[S_VINC+2] = op12_q.srow;
+  assign pacer_send_view_o[S_WB_SEND] = op13_q.srow;
+
+  for (genvar position = F_VIEW_LO; position <= S_WB_FLOW; position++) begin : g_flow_view
+    assign pacer_flow_view_o[position] = late_q[position].frow;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> !$isunknown(
+      in_op_i.issue.op
+  ) && in_op_i.issue.op != SOP_NONE)
+  else $error("cs_pacer: operation code unknown");
+
+  // The reciprocal of r' meets its operation at stage 14
+  assert property (@(posedge clk_i) disable iff (!rst_ni) recip_valid == valid_q[S_FHOME+1])
+  else $error("cs_pacer: reciprocal out of step with the lane");
+
+  // The issue hold keeps every same-aggregate send out of the idle branch's
+  // blind position
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[S_VHOME] && op12_q.advance && idle_q && op12_q.match_flow[1] && valid_q[S_FHOME]
+      && op13_q.issue.op == SOP_SEND |-> op13_q.issue.ctx != op12_q.issue.ctx)
+  else $error("cs_pacer: idle credit behind a send of the same aggregate");
+
+  // A paced deadline never goes below the flow's last one
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[S_DHOME] && late17.paced |-> late17.deadline >= deadline_old)
+  else $error("cs_pacer: deadline below the last deadline");
+
+  // Anything but a paced send answers at t
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      send_rsp_valid_o && send_rsp_o.status != ST_OK |-> send_rsp_o.deadline_ns == last.t_ns)
+  else $error("cs_pacer: failed send with a deadline other than t");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_send_valid_o |-> !$isunknown(
+      wb_send_row_o
+  ))
+  else $error("cs_pacer: sender row written back with unknown bits");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_flow_valid_o |-> !$isunknown(
+      wb_flow_row_o
+  ))
+  else $error("cs_pacer: flow row written back with unknown bits");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send_rsp_valid_o |-> !$isunknown(
+      send_rsp_o
+  ))
+  else $error("cs_pacer: send_rsp with unknown bits");
+
+endmodule
