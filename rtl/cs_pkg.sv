@@ -441,7 +441,7 @@ package cs_pkg;
 
   localparam int unsigned R_MERGE = 3;
   localparam int unsigned R_EST = 4;        // first cs_rxest stage
-  localparam int unsigned R_WB = 12;
+  localparam int unsigned R_WB = 14;
   localparam int unsigned R_FWD = R_WB - R_MERGE;
   localparam int unsigned I_R = 6;
 
