@@ -51,7 +51,11 @@ prefix and the direction suffix: ``awvalid_i``, ``awready_o``, ``awaddr_i``
 ``araddr_i``, ``rvalid_o``, ``rready_i``, ``rdata_o``, ``rresp_o``. The
 protection signals are not used and not present. Every register is 32 bits
 wide and word aligned. Byte strobes are honoured on read-write registers. An
-access to an unmapped address completes with ``SLVERR`` and has no effect.
+access to an unmapped address completes with ``SLVERR`` and has no effect. A
+write of the staged parameters while PARAM_LOAD is busy also completes with
+``SLVERR`` and has no effect. A write of a read-only register completes with
+``OKAY`` and has no effect. A write of ``CMD`` starts a command only when
+``wstrb[0]`` is set.
 
 Structs
 ~~~~~~~
@@ -110,7 +114,15 @@ Code   Name            Meaning
 
 Every send_req gets exactly one send_rsp, in the order the requests were
 accepted. A response with a status other than ``ST_OK`` carries
-``deadline_ns = t_ns`` and changes no state.
+``deadline_ns = t_ns``. A response with ``ST_CLOSED``, ``ST_REGRESS`` or
+``ST_RANGE`` changes no state. The binding of a flow is checked late in the
+pipeline, so a send answered with ``ST_UNBOUND`` has still advanced its
+aggregate's virtual clock and may have run a control step, like any send of
+that aggregate. Only the flow row is left unchanged.
+
+``deadline_ns`` is a whole number of ns. The wait ``deadline_ns - t_ns`` of a
+paced send is within ``2^-12 * w + 0.5`` ns of the exact wait ``w = (s - V) /
+r'``, where the 0.5 ns is the rounding to whole ns.
 
 Channels and credits
 --------------------
@@ -215,8 +227,10 @@ Offset   Name                 Acc   Contents
 =======  ===================  ====  ===========================================================
 0x000    ``ID``               RO    0x43430100
 0x004    ``STATUS``           RO    [0] init done, [1] command busy, [2] parameter load
-                                    pending, [3] log not empty, [4] log overflowed since the
-                                    last clear, [5] double-bit error seen, [6] command overrun
+                                    pending, [3] log not empty, [4] an error was dropped since
+                                    IRQ_STATUS[1] was last cleared, [5] double-bit error since
+                                    IRQ_STATUS[2] was last cleared, [6] CMD write ignored since
+                                    the last command started
 0x008    ``IRQ_STATUS``       W1C   [0] log not empty, [1] log dropped an entry, [2]
                                     double-bit error
 0x00C    ``IRQ_ENABLE``       RW    enables of IRQ_STATUS bits, reset 0
@@ -239,12 +253,13 @@ Offset   Name                 Acc   Contents
 0x060    ``RES_AGE_CAP_HI``   RO
 0x064    ``RES_AGE_CTRL_LO``  RO    CTX_READ: age of the last control step
 0x068    ``RES_AGE_CTRL_HI``  RO
-0x070    ``ERR_INFO``         RO    ERR_POP: [3:0] cause, [6:4] source, [23:8] repeat count,
-                                    [31] entry valid
+0x070    ``ERR_INFO``         RO    ERR_POP: [3:0] cause, [6:4] source, [23:8] number of
+                                    errors in the entry (1 to 65,535), [31] entry valid
 0x074    ``ERR_INDEX``        RO    ERR_POP: [13:0] ctx, flow or port
 0x078    ``ERR_T_LO``         RO    ERR_POP: t_ns [31:0] of the first event of the entry
 0x07C    ``ERR_T_HI``         RO    [63:32]
-0x080    ``LOG_DROPPED``      RO    entries dropped because staging or the FIFO was full
+0x080    ``LOG_DROPPED``      RO    errors dropped because their staging register held
+                                    another entry
 0x084    ``LOG_LEVEL``        RO    entries in the log FIFO
 0x090    ``SBE_SEND``         RO    corrected single-bit errors, sender RAM
 0x094    ``SBE_FLOW``         RO    flow RAM
@@ -256,7 +271,9 @@ Offset   Name                 Acc   Contents
 0x0AC    ``HOLD_R``           RO    cycles an R-lane candidate was held at issue
 0x200    staged parameters    RW    layout below
 0x300    active parameters    RO    the same layout, the set in force
-0x400    ``ERR_COUNT``        RO    counter of source s and cause c at 0x400 + 4 * (16 * s + c)
+0x400    ``ERR_COUNT``        RO    counter of source s and cause c at 0x400 + 4 * (16 * s + c),
+                                    sources 0 to 5 only (0x580 and up is unmapped); causes
+                                    without a counter (0, 6, 9 to 15) read 0
 =======  ===================  ====  ===========================================================
 
 Every counter is 32 bits, saturates at 2^32 - 1 and is cleared only by reset.
@@ -321,8 +338,13 @@ Code   Command           Effect
 5      ``CTX_READ``      Returns r, tx_ece, rx_ece, the regime and the ages of feedback, local
                          mark, capacity and last control step in the ``RES_*`` registers. The
                          ages are taken against the newest t_ns issued to the send lane.
-6      ``ERR_POP``       Moves the oldest log entry into the ``ERR_*`` registers.
+6      ``ERR_POP``       Moves the oldest log entry into the ``ERR_*`` registers with
+                         ``ERR_INFO[31]`` set. On an empty log it clears them and
+                         returns ``CST_EMPTY``.
 =====  ================  =======================================================================
+
+The status of a command that runs in both lanes is the send lane's unless
+that is ``CST_OK``, else the receive lane's.
 
 Modes in ``CMD_ARG0[21:20]``: 0 NOP, 1 MBECN, 2 FIXED. Regimes in
 ``RES_ECE[31:30]``: 0 closed, 1 slow start, 2 congestion avoidance, 3 unpaced
@@ -395,13 +417,14 @@ Code   Cause               Raised by
 =====  ==================  ==========================================================
 
 The log is a FIFO of ``log_depth`` entries, fed from one staging register per
-source, so up to six errors can be taken in one cycle. An error that repeats
-the cause of the entry waiting in its source's staging register is merged into
-it and its repeat count goes up (saturating at 65,535). An error that finds
-its staging register holding another cause, or whose entry meets a full FIFO,
-is dropped and counted in ``LOG_DROPPED``; its counter still counts it. The
-staging registers drain into the FIFO one entry per cycle in source order. The
-interrupt ``irq_o`` is the OR of the ``IRQ_STATUS`` bits that are enabled.
+reporter (the four channel checks, the send lane and the receive lane), so up
+to six errors can be taken in one cycle. An error that repeats the cause and
+source of the entry waiting in its staging register is merged into it, and the
+entry's count goes up (saturating at 65,535). An error that finds its staging
+register holding another entry is dropped and counted in ``LOG_DROPPED``. Its
+counter still counts it. One staged entry per cycle moves on to the FIFO,
+round robin in reporter order. While the FIFO is full the staged entries wait
+and go on merging. The interrupt ``irq_o`` is the OR of the ``IRQ_STATUS`` bits that are enabled.
 
 Double-bit errors
 ~~~~~~~~~~~~~~~~~
@@ -457,6 +480,10 @@ egress_obs                                        response use the new value; fo
 ERR_POP and new errors                            Free. An entry is either in the popped
                                                   registers or still in the FIFO, never lost
                                                   or shown twice.
+W1C of an ``IRQ_STATUS`` bit and its event in     The bit stays set.
+one cycle
+Staged parameter writes during PARAM_LOAD         ``SLVERR``, from the ``CMD`` write to the
+                                                  end of the command.
 Scrub and traffic                                 The scrubber never changes what the ports
                                                   see.
 Reset and traffic                                 Events and commands in flight are lost.

@@ -126,8 +126,10 @@ lane divides:
 =============  ==========================  =====================================
 Constant       Value                       Use
 =============  ==========================  =====================================
-``inv_ss``     floor(2^50 / t_ss)          slow-start growth per ns
-``inv_probe``  floor(2^50 / t_probe)       probe growth per ns
+``inv_ss``     min(floor(2^50 / t_ss),     slow-start growth per ns
+               2^32 - 1)
+``inv_probe``  min(floor(2^50 /            probe growth per ns
+               t_probe), 2^32 - 1)
 ``k_stale``    4 * b_target * 10^9         staleness threshold on r * age
 ``INV_NS``     floor(2^60 / 10^9)          fixed, ns to s
 =============  ==========================  =====================================
@@ -321,9 +323,13 @@ The V increment
   the operation's own step (r_in) and ``dt = elapsed(t, t_send)``, with t_send
   taken at stage 4. V is then selected at stage 12 from V + increment and the
   idle-credit candidates, with V from positions 13 to 22. The idle-credit
-  branch (dt above the idle cap) reads the flow's F. Its older operations of
-  the same context are at least four positions ahead because the idle cap is
-  above the control interval, so F is final at positions 16 and up.
+  branch (dt above the idle cap) reads the flow's F. An older send of the same
+  context is at least four positions ahead, because the idle cap is above the
+  control interval and the issue hold applies. Position 13 can only hold a
+  FLOW_JOIN or a send of another aggregate on the same flow. A join to an open
+  aggregate makes F read as V, and such a send never changes whether F is
+  valid, so stage 12 reads F from positions 14 to 27 and handles position 13
+  by that rule (:doc:`pacer`).
 
 Capacity staleness
   Capacity staleness depends on r, so it is evaluated inside the loop, and a
