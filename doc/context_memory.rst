@@ -79,7 +79,7 @@ Match flags
 lane (at stage 3 + *k* while this one merges) takes part in the sender row and
 has the same context, for *k* = 1 to ``S_FWD_SEND`` (10).
 ``s_match_flow_o[k]`` is the same for the flow row, *k* = 1 to ``S_FWD_FLOW``
-(15), and ``r_match_o[k]`` for the receiver row, *k* = 1 to ``R_FWD`` (9).
+(15), and ``r_match_o[k]`` for the receiver row, *k* = 1 to ``R_FWD`` (11).
 Both operations must take part in the row, so ``SOP_SKIP`` and ``SOP_NONE``
 never match and never cause a match, and neither does the flow index of an
 operation without a flow row. The flags are computed from a shift register
@@ -222,7 +222,7 @@ Port                      Dir  Type                    Meaning
 ``r_wb_valid_i``          in   logic                   receiver write-back, stage ``R_WB``
 ``r_wb_ctx_i``            in   [CTX_W-1:0]             its context
 ``r_wb_row_i``            in   ``cs_rrow_t``           its row
-``r_hist_o``              out  ``cs_rrow_t`` [9:1]     receiver rows written back 1 to 9 cycles ago
+``r_hist_o``              out  ``cs_rrow_t`` [11:1]    receiver rows written back 1 to 11 cycles ago
 ``scrub_send_idx_o``      out  [CTX_W-1:0]             next sender row to scrub
 ``scrub_flow_idx_o``      out  [FLOW_W-1:0]            next flow row to scrub
 ``scrub_recv_idx_o``      out  [CTX_W-1:0]             next receiver row to scrub

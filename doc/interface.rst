@@ -120,6 +120,11 @@ pipeline, so a send answered with ``ST_UNBOUND`` has still advanced its
 aggregate's virtual clock and may have run a control step, like any send of
 that aggregate. Only the flow row is left unchanged.
 
+The deadlines returned to one flow never decrease while the flow sends
+through paced aggregates (MBECN or FIXED), also across FLOW_JOIN. A NOP
+aggregate answers ``deadline_ns = t_ns`` and neither reads nor updates the
+flow's last deadline.
+
 ``deadline_ns`` is a whole number of ns. The wait ``deadline_ns - t_ns`` of a
 paced send is within ``2^-12 * w + 0.5`` ns of the exact wait ``w = (s - V) /
 r'``, where the 0.5 ns is the rounding to whole ns.

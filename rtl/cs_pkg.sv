@@ -351,7 +351,7 @@ package cs_pkg;
 
   typedef struct packed {
     logic [41:0]        spare;
-    logic               lost;   // binding lost to a double-bit error found by a scrub slot
+    logic               lost;   // F reads as V at the next send; with bound = 0 the send also takes the binding
     logic               bound;
     logic [EPOCH_W-1:0] epoch;
     logic [CTX_W-1:0]   ctx;

@@ -1,0 +1,2 @@
++incdir+dv/model
+dv/model/cs_model_pkg.sv
