@@ -260,3 +260,22 @@ configuration copy repair, flow repairs, receiver restarts (closed and open),
 superseded errors, bypass hits and matches in every RAM, a reset in
 mid-traffic, and operations in the first cycle after the sweep. The sweep
 length is checked against the table above.
+
+Error injection
+---------------
+
+Tests inject RAM errors by flipping stored bits through hierarchical
+references, so the place of every stored bit is part of this specification.
+The three RAMs are ``u_ctxmem.u_send_store.u_ram``,
+``u_ctxmem.u_flow_store.u_ram`` and ``u_ctxmem.u_recv_store.u_ram`` inside
+``cs_top``. A row of *W* words is stored as one codeword row of 72 * *W* bits,
+word *w* in bits 72 *w* to 72 *w* + 71, with its data bits 63 to 0 first and
+its eight check bits above them.
+
+At the default and layout sizes every RAM is built from macro tiles. Row *r*
+sits in bank *r* / 128 at address *r* mod 128, and codeword bit *b* in slice
+*b* / 64 at bit *b* mod 64, so the bit is
+``u_ram.g_macro.g_bank[r / 128].g_slice[b / 64].u_regfile.memory[r mod 128][b mod 64]``.
+At the formal size the RAMs are flops and the bit is
+``u_ram.g_flops.memory[r][b]``. Flip bits only in a row with no write-back
+pending, because a write-back replaces the whole row.
