@@ -442,6 +442,8 @@ sender row                  The aggregate is poisoned. Its rate restarts at r_mi
                             bumped so every flow's finish tag reads as V. Mode, port and the open
                             state are kept from the second copy of the configuration word. The
                             next timed event seeds every timestamp with its own t_ns.
+one configuration copy      Repaired from the other copy and counted in ``DBE_SEND``. Nothing
+                            else changes and no log entry is made.
 both configuration copies   The aggregate is closed.
 flow row                    The flow's finish tag reads as V at its next send. If the binding was
                             lost, the next send_req takes the binding from its request. If the

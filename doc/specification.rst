@@ -154,8 +154,9 @@ Stage  Unit        Work
 1-2    cs_ctxmem   RAM
 3      cs_ctxmem   SECDED correct, bypass of retired writes, match flags
 4      cs_rate     record signals and capacity, seed, step decision, ages
-5      cs_rate     coefficients of each candidate congestion level
-6-9    cs_rate     rate loop (r' leaves stage 9)
+5      cs_rate     elapsed times in seconds, growth p, additive terms
+6-9    cs_rate     rate loop: cut coefficients (6), products and staleness
+                   (7), sum (8), washout and clamp (9); r' leaves stage 9
 10-11  cs_pacer    V increment r * dt, reciprocal of r' started
 12     cs_pacer    V home stage (plain, idle-credit or seed)
 13     cs_pacer    s, F and lead; sender row written back
@@ -289,7 +290,8 @@ The views
   ``send_view[p]`` for p = ``S_VIEW_LO`` (5) to ``S_VIEW_HI`` (23) and
   ``flow_view[p]`` for p = ``F_VIEW_LO`` (14) to ``F_VIEW_HI`` (33). cs_top
   builds them from the stage registers of cs_rate (positions 5 to 9), cs_pacer
-  (10 to 13 for sender rows, 13 to 18 for flow rows) and the history of
+  (10 to 13 for sender rows, where position 10 is cs_rate's output row, and
+  14 to 18 for flow rows) and the history of
   cs_ctxmem (14 to 23 and 19 to 33). Each home stage reads only the positions
   listed here:
 
@@ -311,10 +313,10 @@ The rate loop
   from its merged row. An older operation of the same context still inside the
   loop (positions 7 to 9) is skipped. This is exact because the issue hold
   below keeps every older operation that runs a step out of those positions,
-  and an operation that runs no step leaves these fields as it found them. The
-  one exception is an operation that seeds a freshly opened row, which writes
-  t_bkt and r_bkt at stage 4, but it sets t_ctrl to its own time, so a younger
-  operation that steps behind it is held by the same rule. An operation that
+  and an operation that runs no step leaves these fields as it found them. An operation that seeds a freshly opened row writes t_bkt
+  in the loop without running a step (r_bkt already equals r on an unseeded
+  row), but it sets t_ctrl to its own time, so a younger operation that steps
+  behind it is held by the same rule. An operation that
   runs no step takes r, m_prev, r_bkt and t_bkt again at loop exit (stage 9)
   from positions 10 to 19, where every older operation is final.
 

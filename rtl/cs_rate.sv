@@ -1,0 +1,467 @@
+// Rate-law unit of the send lane, stages 4 to 9. Stage 4 takes the fields
+// homed there from the nearest older operation of the same row, records the
+// operation's signals, seeds a fresh row and decides whether a control step
+// runs, which cs_rate_step then carries out. An operation that runs no step
+// picks up r, m_prev and the bucket at stage 9, where every older operation
+// is final.
+module cs_rate
+  import cs_pkg::*;
+#(
+    // Sizes do not change the rate law. The parameter keeps the port list of
+    // the send-lane units alike.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter cs_cfg_t CFG = CS_CFG_DEFAULT
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  logic                                clk_i,
+    // The assertions' disable iff reads as a synchronous use to the linter.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only the rate-law fields of the parameter set are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cs_param_t                           params_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  cs_derived_t                         derived_i,
+    input  logic                                in_valid_i,
+    input  cs_s_issue_t                         in_issue_i,
+    input  cs_srow_t                            in_srow_i,
+    input  cs_frow_t                            in_frow_i,
+    input  cs_s_mem_t                           in_mem_i,
+    input  logic        [         S_FWD_SEND:1] in_match_send_i,
+    input  logic        [         S_FWD_FLOW:1] in_match_flow_i,
+    // Positions past 19 belong to later home stages.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cs_srow_t    [  S_VIEW_HI:S_VIEW_LO] send_view_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output cs_srow_t    [S_LOOP_LAST:S_VIEW_LO] rate_view_o,
+    output logic                                out_valid_o,
+    output cs_s_op_t                            out_op_o
+);
+
+  localparam int unsigned LOOP_LEN = S_VINC - S_LOOP;  // cycles from r_in to r'
+  localparam logic [S_FWD_SEND:1] ENTRY_MASK = {
+    {(S_FWD_SEND - LOOP_LEN + 1) {1'b1}}, {(LOOP_LEN - 1) {1'b0}}
+  };
+
+  if (LOOP_LEN != I_S + 1) begin : g_bad_loop
+    $error("cs_rate: the rate loop must close within the issue hold");
+  end
+
+  // Stage registers: element p holds the operation p stages past issue
+  logic [S_VINC:S_VIEW_LO] valid_q;
+  cs_s_op_t stage_q[S_VINC:S_VIEW_LO];
+
+  // Nearest older operation of the same row among the set match bits
+  function automatic logic [S_FWD_SEND:1] nearest(logic [S_FWD_SEND:1] match);
+    return match & (~match + 1'b1);
+  endfunction
+
+  function automatic logic [RATE_INT_W-1:0] clamp_rate(
+      logic [RATE_INT_W-1:0] rate, logic [RATE_INT_W-1:0] low, logic [RATE_INT_W-1:0] high);
+    logic [RATE_INT_W-1:0] raised;
+    raised = (rate < low) ? low : rate;
+    return (raised > high) ? high : raised;
+  endfunction
+
+  // decode(cap8) / 32, clamped to the derived-floor range
+  localparam int unsigned MANT_W = $bits(CAP_MANT[0]);
+  localparam int unsigned DECODE_W = MANT_W + 63;
+  localparam int unsigned CAP_SHIFT = 14 + 5;
+
+  function automatic logic [RATE_INT_W-1:0] capacity_target(
+      logic [CAP_W-1:0] code, logic [RATE_INT_W-1:0] low, logic [RATE_INT_W-1:0] high);
+    // The mantissa's fraction and the divide by 32 are shifted out.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [DECODE_W-1:0] decoded;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [DECODE_W-CAP_SHIFT-1:0] target;
+    decoded = DECODE_W'(CAP_MANT[code[1:0]]) << code[CAP_W-1:2];
+    target  = decoded[DECODE_W-1:CAP_SHIFT];
+    if (target < (DECODE_W - CAP_SHIFT)'(low)) target = (DECODE_W - CAP_SHIFT)'(low);
+    if (target > (DECODE_W - CAP_SHIFT)'(high)) target = (DECODE_W - CAP_SHIFT)'(high);
+    return RATE_INT_W'(target);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: forwarding of the stage-4 fields
+  // ---------------------------------------------------------------------------
+
+  logic [S_FWD_SEND:1] record_pick;
+  logic [SROW_W-1:0] record_any;
+  // Each mux below feeds only some fields of the row.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cs_srow_t record_source;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cs_srow_t held;
+
+  assign record_pick = nearest(in_match_send_i);
+
+  always_comb begin
+    record_any = '0;
+    for (int k = 1; k <= S_FWD_SEND; k++) begin
+      record_any |= send_view_i[S_COEF+k] & {SROW_W{record_pick[k]}};
+    end
+  end
+
+  assign record_source = (record_pick != '0) ? cs_srow_t'(record_any) : in_srow_i;
+
+  // r, r_bkt and t_bkt stay as merged until stage 6 or 9. m_prev travels
+  // with the signal word and is replaced there too.
+  always_comb begin
+    held = in_srow_i;
+    held.cfg = record_source.cfg;
+    held.cfg_copy = record_source.cfg_copy;
+    held.sig = record_source.sig;
+    held.r_min = record_source.r_min;
+    held.t_fb = record_source.t_fb;
+    held.t_loc = record_source.t_loc;
+    held.t_cap = record_source.t_cap;
+    held.t_ctrl = record_source.t_ctrl;
+    held.t_send = record_source.t_send;
+    held.pad_r = '0;
+    held.pad_min = '0;
+    held.pad_bkt = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: record, seed and decide
+  // ---------------------------------------------------------------------------
+
+  logic [T_W-1:0] t_now;
+  logic is_open;
+  logic is_timed;
+  logic seeding;
+  logic [ECN_W-1:0] port_mark;
+  logic [T_W:0] ctrl_reach;
+  logic [T_W:0] idle_reach;
+  logic step_due;
+  logic idle_gap;
+  logic [RATE_INT_W-1:0] open_rate;
+  logic [RATE_INT_W-1:0] cap_target;
+  // The halving drops bit 0.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RATE_W:0] floor_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cs_scfg_t open_cfg;
+  cs_s_op_t recorded;
+  logic [T_W-1:0] recorded_dt;
+  logic recorded_idle;
+
+  assign t_now = in_issue_i.t_ns;
+  assign is_open = held.cfg.open;
+  assign is_timed = is_open && (in_issue_i.op inside {SOP_SEND, SOP_FB});
+  assign seeding = is_timed && !held.cfg.seeded;
+  assign port_mark = in_issue_i.marks[held.cfg.port];
+
+  // t - interval is formed beside the forwarding mux, so each test below is
+  // one compare against the forwarded t_ctrl.
+  assign ctrl_reach = {1'b0, t_now} - (T_W + 1)'(params_i.ctrl_interval);
+  assign idle_reach = {1'b0, t_now} - (T_W + 1)'(params_i.idle_cap) - 1'b1;
+  assign step_due = (params_i.ctrl_interval == '0)
+      || (!ctrl_reach[T_W] && ctrl_reach[T_W-1:0] >= held.t_ctrl);
+  assign idle_gap = !idle_reach[T_W] && idle_reach[T_W-1:0] >= held.t_ctrl;
+
+  always_comb begin
+    unique case (in_issue_i.mode)
+      MODE_MBECN: begin
+        open_rate = clamp_rate(
+          (in_issue_i.rate != '0) ? in_issue_i.rate : params_i.r_seed,
+          params_i.r_min_def,
+          params_i.r_max
+        );
+      end
+      MODE_FIXED: open_rate = clamp_rate(in_issue_i.rate, params_i.r_min_def, params_i.r_max);
+      default: open_rate = params_i.r_seed;
+    endcase
+  end
+
+  assign cap_target = capacity_target(in_issue_i.cap8, params_i.r_min_def, params_i.r_min_ceil);
+
+  // r_min + ((target - r_min) >>> 1) is the floor of the mean
+  assign floor_sum  = (RATE_W + 1)'(held.r_min) + ((RATE_W + 1)'(cap_target) << RATE_FRAC_W);
+
+  always_comb begin
+    open_cfg = '0;
+    open_cfg.open = 1'b1;
+    open_cfg.mode = in_issue_i.mode;
+    open_cfg.port = in_issue_i.port;
+    open_cfg.epoch = held.cfg.epoch + 1'b1;
+  end
+
+  always_comb begin
+    recorded = '0;
+    recorded.issue = in_issue_i;
+    recorded.srow = held;
+    recorded.frow = in_frow_i;
+    recorded.mem = in_mem_i;
+    recorded.match_send = in_match_send_i;
+    recorded.match_flow = in_match_flow_i;
+    recorded.status = ST_OK;
+    recorded.cause = ERR_NONE;
+    recorded_dt = cs_elapsed(t_now, held.t_ctrl);
+    recorded_idle = idle_gap;
+
+    unique case (in_issue_i.op)
+      SOP_OPEN: begin
+        recorded.srow = '0;
+        recorded.srow.cfg = open_cfg;
+        recorded.srow.cfg_copy = open_cfg;
+        recorded.srow.r = RATE_W'(open_rate) << RATE_FRAC_W;
+        recorded.srow.r_bkt = RATE_W'(open_rate) << RATE_FRAC_W;
+        recorded.srow.r_min = RATE_W'(params_i.r_min_def) << RATE_FRAC_W;
+      end
+      SOP_CLOSE: begin
+        recorded.srow.cfg.open = 1'b0;
+        recorded.srow.cfg_copy = recorded.srow.cfg;
+      end
+      SOP_SKIP: begin
+        recorded.srow   = in_srow_i;
+        recorded.status = in_issue_i.skip_status;
+      end
+      default: ;
+    endcase
+
+    // Commands carry no time, so the first timed event seeds the row
+    if (seeding) begin
+      recorded.srow.cfg.seeded = 1'b1;
+      recorded.srow.cfg_copy = recorded.srow.cfg;
+      recorded.srow.t_send = t_now;
+      recorded.srow.t_ctrl = t_now;
+      recorded.srow.t_fb = t_now;
+      recorded.srow.t_loc = t_now;
+      recorded.srow.t_cap = t_now;
+      recorded.seeded_now = 1'b1;
+    end
+
+    // First-hop mark
+    if (in_issue_i.op == SOP_SEND) begin
+      if (is_open) begin
+        recorded.first_hop_mark = port_mark;
+        if (port_mark != '0) begin
+          recorded.srow.sig.tx_loc = port_mark;
+          recorded.srow.sig.ss_done = 1'b1;
+          recorded.srow.t_loc = t_now;
+        end
+        if (held.cfg.mode inside {MODE_MBECN, MODE_FIXED}) begin
+          recorded.advance = 1'b1;
+          recorded.srow.t_send = t_now;
+          recorded.dt_send = seeding ? '0 : cs_elapsed(t_now, held.t_send);
+        end
+      end else begin
+        recorded.status = ST_CLOSED;
+        recorded.cause  = ERR_CLOSED;
+      end
+    end
+
+    // Feedback and capacity
+    if (in_issue_i.op == SOP_FB) begin
+      if (is_open) begin
+        recorded.srow.sig.tx_ece = ECE_W'(in_issue_i.ece);
+        recorded.srow.t_fb = t_now;
+        if (in_issue_i.ece != '0) recorded.srow.sig.ss_done = 1'b1;
+        if (in_issue_i.cap8 != '0) begin
+          recorded.srow.r_min = floor_sum[RATE_W:1];
+          recorded.srow.sig.tx_cap = in_issue_i.cap8;
+          recorded.srow.t_cap = t_now;
+        end
+      end else begin
+        recorded.cause = ERR_CLOSED;
+      end
+    end
+
+    // Control step, at most once per control interval
+    if (is_timed && held.cfg.seeded && held.cfg.mode == MODE_MBECN && step_due) begin
+      recorded.stepped = 1'b1;
+      recorded.srow.t_ctrl = t_now;
+    end
+
+    // A superseded error sets only send_dbe or flow_dbe and is counted, not logged
+    if (in_mem_i.send_poison || in_mem_i.cfg_lost || in_mem_i.flow_lost) begin
+      recorded.cause = ERR_DBE;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage registers
+  // ---------------------------------------------------------------------------
+
+  logic [T_W-1:0] dt_q;
+  logic idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[S_LOOP_LAST:S_VIEW_LO], in_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      stage_q[S_VIEW_LO] <= recorded;
+    end
+    if (in_valid_i && recorded.stepped) begin
+      dt_q   <= recorded_dt;
+      idle_q <= recorded_idle;
+    end
+  end
+
+  for (genvar stage = S_VIEW_LO + 1; stage <= S_LOOP_LAST; stage++) begin : g_carry
+    always_ff @(posedge clk_i) begin
+      if (valid_q[stage-1]) begin
+        stage_q[stage] <= stage_q[stage-1];
+      end
+    end
+  end
+
+  for (genvar position = S_VIEW_LO; position <= S_LOOP_LAST; position++) begin : g_view
+    assign rate_view_o[position] = stage_q[position].srow;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: loop entry
+  // ---------------------------------------------------------------------------
+
+  // A stepping operation takes the loop fields only from older operations
+  // whose loop has finished. The issue hold keeps every older operation that
+  // writes them out of the nearer positions.
+  cs_srow_t entry_own;
+  logic [S_FWD_SEND:1] entry_pick;
+  logic [SROW_W-1:0] entry_any;
+  /* verilator lint_off UNUSEDSIGNAL */
+  cs_srow_t entry_source;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign entry_own  = stage_q[S_LOOP].srow;
+  assign entry_pick = nearest(stage_q[S_LOOP].match_send & ENTRY_MASK);
+
+  always_comb begin
+    entry_any = '0;
+    for (int k = LOOP_LEN; k <= S_FWD_SEND; k++) begin
+      entry_any |= send_view_i[S_LOOP+k] & {SROW_W{entry_pick[k]}};
+    end
+  end
+
+  assign entry_source = (entry_pick != '0) ? cs_srow_t'(entry_any) : entry_own;
+
+  logic [RATE_W-1:0] step_r_in;
+  logic [RATE_W-1:0] step_r;
+  logic [ECE_W-1:0] step_m_prev;
+  logic [RATE_W-1:0] step_r_bkt;
+  logic [T_W-1:0] step_t_bkt;
+
+  cs_rate_step u_step (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .params_i (params_i),
+      .derived_i(derived_i),
+      .step_i   (valid_q[S_VIEW_LO] && stage_q[S_VIEW_LO].stepped),
+      .t_i      (stage_q[S_VIEW_LO].issue.t_ns),
+      .dt_i     (dt_q),
+      .idle_i   (idle_q),
+      .sig_i    (stage_q[S_VIEW_LO].srow.sig),
+      .t_fb_i   (stage_q[S_VIEW_LO].srow.t_fb),
+      .t_loc_i  (stage_q[S_VIEW_LO].srow.t_loc),
+      .t_cap_i  (stage_q[S_VIEW_LO].srow.t_cap),
+      .r_min_i  (stage_q[S_VIEW_LO].srow.r_min),
+      .r_in_i   (entry_source.r),
+      .m_prev_i (entry_source.sig.m_prev),
+      .r_bkt_i  (entry_source.r_bkt),
+      .t_bkt_i  (entry_source.t_bkt),
+      .r_in_o   (step_r_in),
+      .r_o      (step_r),
+      .m_prev_o (step_m_prev),
+      .r_bkt_o  (step_r_bkt),
+      .t_bkt_o  (step_t_bkt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 9: loop exit
+  // ---------------------------------------------------------------------------
+
+  cs_s_op_t exit_op;
+  logic [S_FWD_SEND:1] exit_pick;
+  logic [SROW_W-1:0] exit_any;
+  /* verilator lint_off UNUSEDSIGNAL */
+  cs_srow_t exit_source;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign exit_op   = stage_q[S_LOOP_LAST];
+  assign exit_pick = nearest(exit_op.match_send);
+
+  always_comb begin
+    exit_any = '0;
+    for (int k = 1; k <= S_FWD_SEND; k++) begin
+      exit_any |= send_view_i[S_LOOP_LAST+k] & {SROW_W{exit_pick[k]}};
+    end
+  end
+
+  assign exit_source = (exit_pick != '0) ? cs_srow_t'(exit_any) : exit_op.srow;
+
+  cs_s_op_t finished;
+
+  always_comb begin
+    finished = exit_op;
+    finished.r_in = exit_op.srow.r;
+    if (exit_op.stepped) begin
+      finished.srow.r = step_r;
+      finished.srow.sig.m_prev = step_m_prev;
+      finished.srow.r_bkt = step_r_bkt;
+      finished.srow.t_bkt = step_t_bkt;
+      finished.r_in = step_r_in;
+    end else if (!(exit_op.issue.op inside {SOP_OPEN, SOP_SKIP})) begin
+      finished.srow.r = exit_source.r;
+      finished.srow.sig.m_prev = exit_source.sig.m_prev;
+      finished.srow.r_bkt = exit_source.r_bkt;
+      finished.srow.t_bkt = exit_source.t_bkt;
+      finished.r_in = exit_source.r;
+      if (exit_op.seeded_now) finished.srow.t_bkt = exit_op.issue.t_ns;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[S_LOOP_LAST]) begin
+      stage_q[S_VINC] <= finished;
+    end
+  end
+
+  assign out_valid_o = valid_q[S_VINC];
+  assign out_op_o = stage_q[S_VINC];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  // Operations arrive fully known
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> !$isunknown(in_issue_i.op))
+  else $error("cs_rate: operation code unknown");
+
+  // cs_evq discards an ece above the range
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i && in_issue_i.op == SOP_FB |-> in_issue_i.ece <= ECE_IN_W'(ECE_MAX))
+  else $error("cs_rate: ece out of range");
+
+  // A poisoned row is built only when no older operation of the row is in flight
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i && in_mem_i.send_poison |-> in_match_send_i == '0)
+  else $error("cs_rate: poisoned row with an older operation in flight");
+
+  // Only an open, seeded MBECN row steps, and only on a send or fb_in
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[S_VIEW_LO] && stage_q[S_VIEW_LO].stepped |->
+      stage_q[S_VIEW_LO].srow.cfg.open && stage_q[S_VIEW_LO].srow.cfg.mode == MODE_MBECN
+      && !stage_q[S_VIEW_LO].seeded_now && stage_q[S_VIEW_LO].issue.op inside {SOP_SEND, SOP_FB})
+  else $error("cs_rate: step on a row that cannot step");
+
+  // Issue hold: no older operation of the row that writes the loop fields is
+  // still inside the loop when a step enters it.
+  for (genvar k = 1; k < LOOP_LEN; k++) begin : g_hold
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_q[S_LOOP] && stage_q[S_LOOP].stepped && stage_q[S_LOOP].match_send[k] |->
+        !stage_q[S_LOOP+k].stepped && !stage_q[S_LOOP+k].seeded_now
+        && stage_q[S_LOOP+k].issue.op != SOP_OPEN)
+    else $error("cs_rate: step entered the loop behind a writer at distance %0d", k);
+  end
+
+endmodule
