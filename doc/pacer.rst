@@ -200,7 +200,8 @@ over ``ERR_UNBOUND`` found here.
 =================  =================  ===========================================
 Cause              Source             Index
 =================  =================  ===========================================
-``ERR_DBE``        ``SRC_SLANE``      flow if only the flow row had it, else ctx
+``ERR_DBE``        ``SRC_SLANE``      flow if the flow row was repaired and the
+                                      sender row was not, else ctx
 ``ERR_UNBOUND``    ``SRC_SEND``       flow
 ``ERR_CLOSED``     ``SRC_SEND`` or    ctx
                    ``SRC_FB``

@@ -405,7 +405,8 @@ module cs_pacer
     late13.index = FLOW_W'(op13_q.issue.ctx);
     if (late13.cause == ERR_DBE) begin
       late13.source = SRC_SLANE;
-      if (op13_q.mem.flow_dbe && !op13_q.mem.send_dbe) late13.index = op13_q.issue.flow;
+      if (op13_q.mem.flow_lost && !(op13_q.mem.send_poison || op13_q.mem.cfg_lost))
+        late13.index = op13_q.issue.flow;
     end else if (is_send) begin
       late13.source = SRC_SEND;
       if (late13.cause == ERR_UNBOUND) late13.index = op13_q.issue.flow;
