@@ -11,7 +11,7 @@ RTL_F := rtl/cs.f
 SIM_F := rtl/cs_sim.f
 TB_F := dv/tb/tb.f
 SUITE := dv/tests/suite.txt
-LINT_TOPS ?= cs_top
+LINT_TOPS ?= cs_top cs_top_layout cs_top_formal
 ELAB_TOPS ?= $(LINT_TOPS)
 
 SEED ?= 1
