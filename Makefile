@@ -75,7 +75,7 @@ help:
 	@echo "  INIT=random  the design starts from random state; INIT=x starts it from X"
 	@echo "  PLUSARGS='+name=value'  more plusargs for every run"
 	@echo "  TIMEOUT=$(TIMEOUT)  seconds for each build and run"
-	@echo "Suite lines are 'top NAME SEED' or 'unit NAME SEED', with 'x' added to start from X."
+	@echo "Suite lines are 'top NAME SEED' or 'unit NAME SEED', then 'x' to start from X, then 'known' for a listed known issue."
 	@echo "Tools and their versions are listed in tools/README.rst."
 
 lint:

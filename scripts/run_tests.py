@@ -11,7 +11,9 @@ import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
-ENTRY = re.compile(r"^(top|unit)\s+([A-Za-z_][A-Za-z0-9_]*)\s+([1-9][0-9]*)(?:\s+(x))?$")
+# A line ending in "known" is a listed known issue: its failure is reported but does not
+# fail the run, and a pass fails it until the known-issues list is brought up to date.
+ENTRY = re.compile(r"^(top|unit)\s+([A-Za-z_][A-Za-z0-9_]*)\s+([1-9][0-9]*)(?:\s+(x))?(?:\s+(known))?$")
 VERDICT = re.compile(r"^\s*TEST (PASSED|FAILED)\s*$")
 FINISH = re.compile(r"^- .*: Verilog \$finish$")
 
@@ -103,7 +105,7 @@ def main():
     jobs = max(1, args.jobs)
 
     # Build each testbench once, ahead of its runs
-    benches = sorted({(kind, name if kind == "unit" else "top") for kind, name, _, _ in entries})
+    benches = sorted({(kind, name if kind == "unit" else "top") for kind, name, _, _, _ in entries})
     broken = {}
     with ThreadPoolExecutor(jobs) as pool:
         futures = {}
@@ -120,11 +122,12 @@ def main():
                 print(tail(log), flush=True)
 
     passed = 0
+    known_failures = 0
     failed = len(errors)
     with ThreadPoolExecutor(jobs) as pool:
         futures = {}
-        for kind, name, seed, init in entries:
-            label = f"{kind} {name} {seed}" + (" x" if init else "")
+        for kind, name, seed, init, known in entries:
+            label = f"{kind} {name} {seed}" + (" x" if init else "") + (" known" if known else "")
             bench = (kind, name if kind == "unit" else "top")
             if bench in broken:
                 print(f"FAIL  {label}  (build failed)", flush=True)
@@ -135,12 +138,18 @@ def main():
                                 f"PLUSARGS={args.plusargs}"] + make_vars(kind, name)
             if kind == "top":
                 command.append(f"TEST={name}")
-            futures[pool.submit(run, command, log, args.timeout)] = (label, log)
+            futures[pool.submit(run, command, log, args.timeout)] = (label, log, known)
         for future in as_completed(futures):
-            label, log = futures[future]
+            label, log, known = futures[future]
             code, seconds = future.result()
             ok, reason = verdict(code, log)
-            if ok:
+            if known and ok:
+                failed += 1
+                print(f"FAIL  {label}  (passes now: take it off the known issues)", flush=True)
+            elif known:
+                known_failures += 1
+                print(f"KNOWN {label}  ({reason}, {seconds:.0f} s, see {log})", flush=True)
+            elif ok:
                 passed += 1
                 print(f"PASS  {label}  ({seconds:.0f} s)", flush=True)
             else:
@@ -148,6 +157,8 @@ def main():
                 print(f"FAIL  {label}  ({reason}, {seconds:.0f} s, see {log})")
                 print(tail(log), flush=True)
 
+    if known_failures:
+        print(f"{known_failures} known issues failed as listed in doc/known_issues.rst", flush=True)
     print(f"{passed} passed, {failed} failed", flush=True)
     return 1 if failed or not passed else 0
 
