@@ -20,3 +20,8 @@ sim_run_poppy = poppy sim $(POPPY_FLAGS) $(poppy_init_$(INIT)) $(1) --top $(2) -
 
 # Synthesis lint: $(call synth_lint,TOP,FILELIST,LOG)
 synth_lint = tools/elab $(1) $(2) $(3) $(SIM_MODELS)
+
+# Synthesis: $(call synth_run,TOP,FILELIST,SDC,DIR), log in DIR/synth.log
+synth_run = gatesyn tools/synth.tcl -top $(1) -f $(2) -sdc $(3) -out $(4) -reset rst_ni \
+  -threads $(JOBS) $(foreach pattern,$(SYNTH_DONT_USE),-dont_use '$(pattern)') \
+  $(addprefix -lib ,$(SYNTH_LIBS)) 2>&1 | tee $(4)/synth.log
