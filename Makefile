@@ -28,6 +28,19 @@ flist_files = $(filter %.sv %.v,$(shell sed -e 's:\s*//.*::' -e 's:\s*$(HASH).*:
 SIM_MODELS := $(call flist_files,$(SIM_F))
 DESIGN_MODULES := $(filter-out %_pkg,$(basename $(notdir $(call flist_files,$(RTL_F)) $(SIM_MODELS))))
 
+# Synthesis at the ASAP7 slow corner with the platform's default RVT cells
+SYNTH_TOP ?= cs_top
+SYNTH_UNITS ?= cs_evq cs_ctxmem cs_rate cs_pacer cs_rxest cs_egress cs_csr cs_recip
+SYNTH_SDC := syn/cs_top.sdc
+SYNTH_CORNER := ASAP7 slow corner (SS, 0.63 V, 100 C, RVT)
+ASAP7_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS = $(addprefix $(ASAP7_LIB)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  fakeregfile_128x64.lib)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_SUMMARY := $(PYTHON) scripts/timing_summary.py --corner '$(SYNTH_CORNER)'
+
 include tools/tools.mk
 
 # Testbench of one run: the top-level one, or dv/unit/UNIT
@@ -61,7 +74,7 @@ endif
 RUNNER := $(PYTHON) scripts/run_tests.py --sim $(SIM) --init $(INIT) --jobs $(JOBS) \
   --timeout $(TIMEOUT) --logs $(BUILD)/tests/$(SIM) --plusargs '$(PLUSARGS)'
 
-.PHONY: help lint test elab sim-build sim-run check-tools
+.PHONY: help lint test elab synth synth-units sim-build sim-run check-tools
 
 help:
 	@echo "Targets:"
@@ -70,6 +83,8 @@ help:
 	@echo "          TEST=name [SEED=n]  one top-level test (tb_top, +TEST=name)"
 	@echo "          UNIT=name [SEED=n]  one unit testbench (dv/unit/name, tb_name)"
 	@echo "  elab    synthesis lint of each of ELAB_TOPS: no latch, loop, undriven or multiply driven net"
+	@echo "  synth   synthesis of SYNTH_TOP ($(SYNTH_TOP)) at full size and the slow corner, 400 MHz"
+	@echo "  synth-units  the same for each of SYNTH_UNITS alone, and a table of all"
 	@echo "Variables:"
 	@echo "  SIM=$(SIM)  the team simulator (default) or verilator"
 	@echo "  INIT=random  the design starts from random state; INIT=x starts it from X"
@@ -105,6 +120,20 @@ elab:
 	  $(call synth_lint,$$top,$(RTL_F),$(BUILD)/elab/$$top.log)
 	done
 	echo "elab passed"
+
+synth:
+	test -n "$(FLOW_HOME)" || { echo "synthesis needs FLOW_HOME, the OpenROAD-flow-scripts folder" >&2; exit 1; }
+	mkdir -p $(BUILD)/synth/$(SYNTH_TOP)
+	$(call synth_run,$(SYNTH_TOP),$(RTL_F),$(SYNTH_SDC),$(BUILD)/synth/$(SYNTH_TOP))
+	$(SYNTH_SUMMARY) $(BUILD)/synth/$(SYNTH_TOP)/summary.txt
+
+synth-units:
+	test -n "$(FLOW_HOME)" || { echo "synthesis needs FLOW_HOME, the OpenROAD-flow-scripts folder" >&2; exit 1; }
+	for unit in $(SYNTH_UNITS); do
+	  mkdir -p $(BUILD)/synth/$$unit
+	  $(call synth_run,$$unit,$(RTL_F),$(SYNTH_SDC),$(BUILD)/synth/$$unit)
+	done
+	$(SYNTH_SUMMARY) $(foreach unit,$(SYNTH_UNITS),$(BUILD)/synth/$(unit)/summary.txt)
 
 # Used by the test runner
 sim-build:
