@@ -253,13 +253,18 @@ def draw(args):
 
 
 def slang_errors(tree, test):
-    """Compile errors of the test's sources, so a broken mutant is told from a kill."""
+    """Compile errors of the test's sources, so a broken mutant is told from a kill.
+
+    Errors that slang names with a warning flag (an index out of range, say) are left out,
+    because the simulator builds such code and the test then judges it.
+    """
     kind, name, _ = test.split()
     files = (["-f", f"dv/unit/{name}/{name}.f", "--top", f"tb_{name}"] if kind == "unit"
              else ["-f", "rtl/cs_sim.f", "-f", "dv/tb/tb.f", "--top", "tb_top"])
     result = subprocess.run(["slang", "-q"] + files, cwd=tree, capture_output=True, text=True,
                             timeout=300)
-    return {line for line in (result.stdout + result.stderr).splitlines() if ": error:" in line}
+    return {line for line in (result.stdout + result.stderr).splitlines()
+            if ": error:" in line and "[-W" not in line}
 
 
 def copy_tree(source, tree):

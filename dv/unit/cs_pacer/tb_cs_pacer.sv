@@ -358,6 +358,9 @@ module tb_cs_pacer;
     op.issue.rate = RATE_INT_W'(req.open_rate >> RATE_FRAC_W);
     op.mem.send_dbe = req.send_dbe;
     op.mem.flow_dbe = req.flow_dbe;
+    // An error that was not superseded comes with its repair.
+    op.mem.send_poison = req.send_dbe;
+    op.mem.flow_lost = req.flow_dbe;
     op.status = ST_OK;
     op.cause = ERR_NONE;
     op.r_in = row.r;
