@@ -74,7 +74,7 @@ endif
 RUNNER := $(PYTHON) scripts/run_tests.py --sim $(SIM) --init $(INIT) --jobs $(JOBS) \
   --timeout $(TIMEOUT) --logs $(BUILD)/tests/$(SIM) --plusargs '$(PLUSARGS)'
 
-.PHONY: help lint test elab synth synth-units sim-build sim-run check-tools
+.PHONY: help lint test elab synth synth-units mutants sim-build sim-run check-tools
 
 help:
 	@echo "Targets:"
@@ -85,6 +85,7 @@ help:
 	@echo "  elab    synthesis lint of each of ELAB_TOPS: no latch, loop, undriven or multiply driven net"
 	@echo "  synth   synthesis of SYNTH_TOP ($(SYNTH_TOP)) at full size and the slow corner, 400 MHz"
 	@echo "  synth-units  the same for each of SYNTH_UNITS alone, and a table of all"
+	@echo "  mutants run every active row of dv/mutants/mutants.tsv against its test"
 	@echo "Variables:"
 	@echo "  SIM=$(SIM)  the team simulator (default) or verilator"
 	@echo "  INIT=random  the design starts from random state; INIT=x starts it from X"
@@ -134,6 +135,11 @@ synth-units:
 	  $(call synth_run,$$unit,$(RTL_F),$(SYNTH_SDC),$(BUILD)/synth/$$unit)
 	done
 	$(SYNTH_SUMMARY) $(foreach unit,$(SYNTH_UNITS),$(BUILD)/synth/$(unit)/summary.txt)
+
+# Deliberate one-line RTL faults of dv/mutants/mutants.tsv, each run against its
+# test on a copy of the tree under build/mutants; every active row must be killed.
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --timeout $(TIMEOUT)
 
 # Used by the test runner
 sim-build:
