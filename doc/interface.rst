@@ -186,7 +186,13 @@ egress_obs       port out of range or regression  discarded, logged, no egress_r
 
 A failed send_req still takes its place in the order and is answered like any
 other send, so the datapath can match responses to requests by order. A
-discarded event frees its entry at once and changes no state.
+discarded event frees its entry at once and changes no state. The range check
+comes first, so a send_req that fails both is answered ``ST_RANGE``. An event
+that fails its range check still raises its channel's last timestamp.
+
+At the default size every index field covers exactly the configured count, so
+``ST_RANGE``, ``ERR_RANGE`` and ``CST_BAD_INDEX`` can only occur at smaller
+sizes. Every size has 8 ports, so an egress port is never out of range.
 
 Responses and their latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -196,7 +202,9 @@ Answer                 Cycle of the answer, for an event presented in cycle c
 =====================  =================================================================
 send_rsp               c + 19 when the send queue is empty and no hold applies,
                        later by the cycles it waits in the queue
-fb_out                 at most c + 16 for the rx_pkt that closes or restarts a window
+fb_out                 c + 15 for the rx_pkt that closes or restarts a window when the
+                       rx queue is empty and no hold applies, later by the cycles it
+                       waits in the queue
 egress_rsp             exactly c + 10 (``E_LATENCY``)
 =====================  =================================================================
 
@@ -241,10 +249,10 @@ Offset   Name                 Acc   Contents
 0x00C    ``IRQ_ENABLE``       RW    enables of IRQ_STATUS bits, reset 0
 0x010    ``MARK_EN``          RW    [7:0] marking enabled per port, reset 0xFF
 0x014    ``STAMP_EN``         RW    [7:0] capacity stamping enabled per port, reset 0xFF
-0x020    ``CMD_ARG0``         RW    [11:0] ctx, [18:16] port, [21:20] mode
-0x024    ``CMD_ARG1``         RW    [13:0] flow
-0x028    ``CMD_RATE_LO``      RW    rate [31:0], B/s
-0x02C    ``CMD_RATE_HI``      RW    [5:0] rate [37:32]
+0x020    ``CMD_ARG0``         RW    [11:0] ctx, [18:16] port, [21:20] mode, reset 0
+0x024    ``CMD_ARG1``         RW    [13:0] flow, reset 0
+0x028    ``CMD_RATE_LO``      RW    rate [31:0], B/s, reset 0
+0x02C    ``CMD_RATE_HI``      RW    [5:0] rate [37:32], reset 0
 0x030    ``CMD``              WO    [3:0] command code; the write starts the command
 0x034    ``CMD_STATUS``       RO    [3:0] status code, [8] busy, [31:16] PARAM_LOAD violations
 0x040    ``RES_R_LO``         RO    CTX_READ: r [31:0] (38.16 B/s)
@@ -352,8 +360,9 @@ The status of a command that runs in both lanes is the send lane's unless
 that is ``CST_OK``, else the receive lane's.
 
 Modes in ``CMD_ARG0[21:20]``: 0 NOP, 1 MBECN, 2 FIXED. Regimes in
-``RES_ECE[31:30]``: 0 closed, 1 slow start, 2 congestion avoidance, 3 unpaced
-(NOP or FIXED).
+``RES_ECE[31:30]``: 1 slow start, 2 congestion avoidance, 3 unpaced (NOP or
+FIXED). Code 0 (closed) is never returned, because a CTX_READ of a closed
+aggregate answers ``CST_NOT_OPEN``.
 
 =====  =================  ===========================================================
 Code   Status             Meaning
@@ -364,7 +373,7 @@ Code   Status             Meaning
 3      ``CST_BAD_MODE``   mode 3
 4      ``CST_PARAM``      PARAM_LOAD refused; ``CMD_STATUS[31:16]`` says why
 5      ``CST_EMPTY``      ERR_POP with an empty log
-6      ``CST_NOT_OPEN``   FLOW_JOIN to a closed aggregate
+6      ``CST_NOT_OPEN``   FLOW_JOIN or CTX_READ of a closed aggregate
 =====  =================  ===========================================================
 
 PARAM_LOAD
