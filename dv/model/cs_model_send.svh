@@ -226,7 +226,7 @@ endfunction
 
 function void cs_model::raise_slane(cs_s_mem_t mem, cs_cause_e other, cs_source_e source,
                                     int unsigned ctx, int unsigned flow, logic [T_W-1:0] t_ns);
-  if (mem.send_dbe) raise(ERR_DBE, SRC_SLANE, ctx, t_ns);
+  if (mem.send_poison || mem.cfg_lost) raise(ERR_DBE, SRC_SLANE, ctx, t_ns);
   else if (mem.flow_dbe) raise(ERR_DBE, SRC_SLANE, flow, t_ns);
   else if (other != ERR_NONE) raise(other, source, (other == ERR_UNBOUND) ? flow : ctx, t_ns);
 endfunction
