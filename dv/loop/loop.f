@@ -1,0 +1,2 @@
++incdir+dv/loop
+dv/loop/cs_loop_pkg.sv

@@ -1,0 +1,81 @@
+#!/usr/bin/env python3
+"""Run the floating-point loop model on the set-up of a closed-loop test, beside the design."""
+
+import argparse
+import sys
+from pathlib import Path
+
+RATE_TOLERANCE = 0.10
+QUEUE_TOLERANCE = 0.25
+
+
+def model_figures(args):
+    sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "dv" / "model"))
+    import cs_loop_model as model
+
+    senders, rates, queue = model.run([x * 1e-3 for x in args.rtt_ms], args.capacity_bps / 8,
+                                      args.size, args.seconds, args.settle)
+
+    # Section 7 of "Congestion avoidance": q* = 64 a / r + 64 / T_probe, averaged over the aggregates
+    q_star = 64 / model.T_PROBE
+    for sender, rate in zip(senders, rates):
+        slope = max(sender.r_min, model.A_DEF) if sender.cap_known else model.A_DEF
+        q_star += 64 * slope / rate / len(rates)
+    return list(rates), queue, q_star
+
+
+def spread(rates):
+    return max(rates) / min(rates) - 1
+
+
+def verdict(ok):
+    return "meets" if ok else "misses"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--rtt-ms", type=float, nargs="+", required=True)
+    parser.add_argument("--capacity-bps", type=float, required=True)
+    parser.add_argument("--size", type=float, required=True)
+    parser.add_argument("--seconds", type=float, required=True)
+    parser.add_argument("--settle", type=float, required=True,
+                        help="seconds left out of the means")
+    parser.add_argument("--design-rates", type=float, nargs="+", required=True)
+    parser.add_argument("--design-queue", type=float, required=True)
+    parser.add_argument("--design-q-star", type=float, required=True)
+    args = parser.parse_args()
+    if len(args.design_rates) != len(args.rtt_ms):
+        parser.error("give one design rate per RTT")
+
+    try:
+        rates, queue, q_star = model_figures(args)
+    except Exception as error:  # any failure of the model is a failed check
+        print(f"loop_check: the loop model did not run: {error!r}")
+        return 2
+
+    design = {"rates": args.design_rates, "queue": args.design_queue, "q_star": args.design_q_star}
+    model = {"rates": rates, "queue": queue, "q_star": q_star}
+
+    print(f"loop_check: means from {args.settle:g} s to {args.seconds:g} s, "
+          f"{args.capacity_bps / 1e6:g} Mbit/s, {args.size:g}-byte packets")
+    print(f"loop_check: {'figure':<26}{'design':>14}{'model':>14}   target")
+    for index, rtt in enumerate(args.rtt_ms):
+        print(f"loop_check: {f'mean rate, RTT {rtt:g} ms':<26}"
+              f"{design['rates'][index]:>14.0f}{model['rates'][index]:>14.0f}   B/s")
+    print(f"loop_check: {'rates apart':<26}{100 * spread(design['rates']):>13.1f}%"
+          f"{100 * spread(model['rates']):>13.1f}%   at most {100 * RATE_TOLERANCE:.0f} %")
+    print(f"loop_check: {'standing queue':<26}{design['queue']:>14.2f}{model['queue']:>14.2f}   packets")
+    print(f"loop_check: {'q*':<26}{design['q_star']:>14.2f}{model['q_star']:>14.2f}   packets")
+    for name, figures in (("design", design), ("model", model)):
+        off = figures["queue"] / figures["q_star"] - 1
+        figures["ok"] = (spread(figures["rates"]) <= RATE_TOLERANCE
+                         and abs(off) <= QUEUE_TOLERANCE)
+        figures["off"] = off
+    print(f"loop_check: {'queue against q*':<26}{100 * design['off']:>+13.1f}%"
+          f"{100 * model['off']:>+13.1f}%   within {100 * QUEUE_TOLERANCE:.0f} %")
+    print(f"loop_check: {'targets':<26}{verdict(design['ok']):>14}{verdict(model['ok']):>14}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
