@@ -20,7 +20,10 @@ exactly the configured count, so ``ST_RANGE``, ``ERR_RANGE`` and
 copy.
 
 The environment samples every port at the rising edge and drives at the
-falling edge. Its parts are these:
+falling edge. ``cs_tb_inject`` is bound into each copy of the block. It flips
+stored bits through the names in the context memory's "Error injection"
+section, in macro tiles only, at a falling edge, in a row with no write-back
+pending and away from the scrub pointer. Its parts are these:
 
 =====================  ==========================================================
 Part                   Job
@@ -182,9 +185,65 @@ in the requirements.
      - Finding 2, corner case "idle gap over 50 ms at floor rate"
      - Written
    * - ``staleness``
-     - Signals just inside and just past the horizon at high and floor rate.
-     - Finding 1
-     - Not written
+     - An ece fed back and, separately, a first-hop mark, then one control step with the signal
+       exactly at the horizon max(4 b_target / r, fb_floor) and 1 ns past it, at 2^30 B/s, at the
+       2^13 B/s floor (ece 96 and ece 1) and on FIXED rows. The rate from CTX_READ and from the
+       written row must equal the rate law with the signal used at the horizon and ignored past
+       it, and the ages must read back exactly.
+     - Finding 1, rate law
+     - Written
+   * - ``floor_idle``
+     - FIXED and MBECN aggregates at the floor idle for 50 ms, 50 ms and 1 ns, 60 ms and 2 s,
+       then four sends in consecutive cycles: the flow that idled twice, a flow owed more, and
+       a flow that never sent, with 1,500- and 64-byte packets. Every deadline is checked
+       against the model and against the idle-credit rule in real arithmetic.
+     - Finding 2, corner case "idle gap over 50 ms at floor rate"
+     - Written
+   * - ``cap_revert``
+     - A capacity code, then feedback without one exactly at and 1 ns past 16 horizons on fast
+       rows (16 fb_floor) and slow rows (16 k_stale / r), then a new code. The rate must use the
+       derived floor and slope while the code is fresh and r_min_def and a_def once it is
+       stale, the derived floor must stay written, and the new code must move it half way from
+       the kept value. A 5.6 s chain of steps must match the rate law bit for bit across the
+       change.
+     - Corner case "capacity older than 16 horizons", rate law
+     - Written
+   * - ``flow_move``
+     - A flow at 8,192 B/s with deadlines 1.2 to 1.6 s ahead rejoins its aggregate, moves to a
+       FIXED 1 MB/s aggregate, to NOP and back, to MBECN, to a reopened aggregate, and back and
+       forth. The first paced send after each join must return exactly max(t_ns, last
+       deadline), paced deadlines never decrease, and NOP answers t_ns.
+     - Finding 5
+     - Written
+   * - ``wait_sweep``
+     - 77 FIXED aggregates from r_min_def to r_max, three flows each, sends of 1 to 65,535 bytes
+       in consecutive cycles, leads from under one byte to 7 MB. Each wait is checked against
+       lead / r' from the pacer chapter, within 2^-12 w + 0.5 ns and within the pacer's budget,
+       with V and F compared to the model. The worst relative error is printed.
+     - Finding 13, accuracy target
+     - Written
+   * - ``rx_corners``
+     - Onset on an idle estimate, closes with 64 A = E - 1 and 64 A = E, packets exactly 4 W and
+       4 W + 1 ns after the last one at W = w_init, w_min and w_max, early closes at 2 b_target
+       after and before w_min, and streams that walk W to w_min and to w_max. Every fb_out and
+       the written receiver row are checked against the window rules, and the rx_pkt to fb_out
+       latency against 16 cycles. A compressed-time stream reports its latency under the hold.
+     - Corner cases "onset on an idle estimate" and "gap longer than 4 windows", fb_out latency
+     - Written
+   * - ``ece_sweep``
+     - 2,000 windows of exactly 2^20 ns on eight contexts, with integrals at ties n + 1/2 and one
+       unit either side, whole values, both ends of the range, random means and random mixes of
+       marks and dwells. Every ece must be within 1 LSB and 0.5013 LSB of the exact mean, zero
+       exactly below one half, and the other neighbour only within 0.0013 of a tie.
+     - Finding 13, accuracy target
+     - Written
+   * - ``rx_reroute``
+     - Windows on a slow path, a reroute to a faster path half way through a window, a reroute
+       to a slower path, a window of unknown codes, and a gap restart with an unknown code. Each
+       fb_out carries the MIN of the nonzero codes of its own window, and each code fed back
+       moves the sender's floor half way.
+     - Receive lane, window MIN of cap8
+     - Written
    * - ``param_load_traffic``
      - Twelve PARAM_LOADs of three sets with every queue full and scrubbing
        going on. The sources stop in the cycle the block takes the write of
@@ -221,16 +280,139 @@ in the requirements.
        which the scoreboard bounds at 64 cycles.
      - Finding 12 (a directed case, not a proof)
      - Written
-   * - ``dbe_inflight``
-     - Double-bit errors in sender, flow and receiver rows with events in
-       flight, and single-bit errors corrected and counted.
-     - Findings 17 to 19, corner case "double-bit error with events in
-       flight"
-     - Not written
+   * - ``sbe_correct``
+     - A single flipped bit in every word of sender, flow and receiver rows, data
+       and check bits, two words of one row, a burst behind a flip, and flips in
+       rows that only the scrubber reads. Answers match the model, a second read
+       counts nothing, ``SBE_*`` equal the reads that saw a flip, nothing is logged.
+     - Single-bit errors
+     - Written
+   * - ``dbe_poison``
+     - Bits 60 and 61 of t_ctrl flipped and found by a send: r_min_def, avoidance,
+       every age 0 after the seeding send, two flows with a 65,535-byte lead
+       answered at t, ``STATUS[5]``, ``IRQ_STATUS[2]`` and ``irq_o`` with the
+       clear, the rate climbing under 1 ms steps. Bursts of twelve events behind a
+       flip, a flip after an older send read the row (counted only), a poison found
+       by the scrubber and seeded by the next fb_in, a FIXED aggregate at the floor.
+     - Double-bit error table, corner case "a double-bit error with events in
+       flight", finding 17
+     - Written
+   * - ``dbe_cfg_copy``
+     - One configuration copy lost in MBECN, FIXED and NOP aggregates, both copies
+       lost, and a flow eight seconds ahead of V through one lost copy with and
+       without a reopen and through both lost copies with a reopen.
+     - Finding 18
+     - Written
+   * - ``dbe_flow_scrub``
+     - A bound flow's binding word lost and found by the scrubber and by a send,
+       both answered at t with the binding from the request and paced alike after,
+       and every other set of lost flow words found by sends.
+     - Finding 19
+     - Written
+   * - ``dbe_recv``
+     - Every receiver word lost, found by one packet and by a burst, the open bit
+       from either copy, both copies lost, a loss found by the scrubber, a closed row.
+     - Double-bit error table
+     - Written
+   * - ``error_flood_full``
+     - The error flood at the default size without pops: every log entry and drop
+       predicted from the staging rules of the control chapter, and the cycles from
+       acceptance to answer or count measured for every event against 64.
+     - Finding 9
+     - Written
+   * - ``throughput_strict``
+     - 100,000 send_req and 100,000 rx_pkt at one per cycle with t_ns advancing
+       2.5 ns per cycle. Fails on any missed cycle or hold. A compressed-time phase
+       reports its rates and hold counts.
+     - Throughput target, finding 11
+     - Written
    * - ``rtt_fair``
-     - The closed loop of two aggregates at 1 ms and 20 ms RTT.
+     - The closed loop of two aggregates at 1 ms and 20 ms RTT through a 10 Mbit/s bottleneck
+       for 30 simulated seconds, described below, against the floating-point loop model.
      - Closed-loop target
-     - Not written
+     - Written, fails (listed in the known issues)
+
+Closed loop
+~~~~~~~~~~~
+
+``rtt_fair`` closes the loop around the block with a behavioral network
+(``dv/loop``). The block is the sender of two MBECN aggregates, the marker of
+their shared bottleneck and their receiver. A discrete-event loop in the test
+orders the network's events by t_ns and hands each to the block as it happens,
+so 30 simulated seconds take about 35,000 packets and 810,000 cycles.
+
+=============  ===============================================================
+Part           Behavior
+=============  ===============================================================
+Sender         One greedy flow per aggregate with 1,000-byte packets. It asks
+               for a deadline as its previous packet leaves, and the packet
+               leaves at the ``deadline_ns`` of its send_rsp.
+Access hop     1 Gbit/s, one per aggregate.
+Bottleneck     10 Mbit/s FIFO on port 2. Every arrival is an egress_obs with
+               the packets it finds (the one on the wire included) and the
+               port's byte counter, which counts the packet on the wire as far
+               as it has gone and wraps about 13 s into the run. The packet
+               then carries ``ecn_out`` and ``cap8_out`` of the egress_rsp.
+Core hop       100 Mbit/s, shared, behind the bottleneck.
+Receiver       rx_pkt to the aggregate's receiver context (1037 and 1038).
+Reverse path   A delay line per aggregate hands every fb_out back as an fb_in
+               to the sender context (37 and 38) half an RTT later.
+=============  ===============================================================
+
+A hop MAX-combines its own mark (queued / 4) into the packet and, once it has
+been backlogged, MIN-stamps its own capacity code. In this set-up neither hop
+ever queues. The RTTs of 1 ms and 20 ms are propagation delay, half on the
+forward path, split evenly around the bottleneck, and half on the reverse
+path. The aggregates are opened on port 0, which sees no observations, so the
+first-hop mark stays 0 and only fed-back marks steer the rates.
+
+Each aggregate has a single flow, because the pacer paces every backlogged
+flow at the whole rate of its aggregate ("Congestion avoidance", section 4).
+Two greedy flows of one aggregate send at 2r, which a trial run confirmed
+(870,100 B/s at r = 435,100 B/s).
+
+The loop waits for the block only where an answer could schedule an event
+earlier than the next one. A send waits for its send_rsp, a packet waits for
+its egress_rsp before it reaches the next hop, and an rx_pkt is settled
+``R_WB`` cycles after its R-lane issue, when its fb_out is due if it has one.
+Every answer also goes through the scoreboard, as in the other tests.
+
+The figures are taken from 10 s to 30 s after the start:
+
+==============  ============================================================
+Figure          Definition
+==============  ============================================================
+Mean rate       Bytes of the packets whose deadline falls in the window, per
+                second, for each aggregate.
+Standing queue  Time mean of the bottleneck's occupancy, in packets.
+q*              ``64 * a / r + 64 / T_probe`` (section 7), averaged over the
+                two aggregates, with r the time mean of each aggregate's rate
+                and a the slope in force, both read from the sender rows
+                written back.
+==============  ============================================================
+
+The test passes when the larger mean rate is at most 10 % above the smaller
+one and the standing queue is within 25 % of q*. ``scripts/loop_check.py``
+runs the floating-point loop model (``dv/model/cs_loop_model.py``) on the same
+set-up and prints its figures beside the design's, and the test fails if the
+model cannot run. The test also checks that both aggregates end in congestion
+avoidance and that the fed-back estimates carry the bottleneck's capacity code.
+
+Seed 3, in the simulator and in Verilator alike:
+
+==================  ==========  ==========  ================
+Figure              Design      Model       Target
+==================  ==========  ==========  ================
+Mean rate, 1 ms     575,950     572,500     B/s
+Mean rate, 20 ms    673,900     677,500     B/s
+Rates apart         17.0 %      18.3 %      at most 10 %
+Standing queue      15.81       15.41       packets
+q*                  14.75       14.76       packets
+Queue against q*    +7.2 %      +4.4 %      within 25 %
+==================  ==========  ==========  ================
+
+The queue meets its target and the rates do not, in the design and in the
+model alike (see :doc:`known_issues`).
 
 Runs
 ----
@@ -256,5 +438,5 @@ Largest ece error                        0.499 LSB
 Longest PARAM_LOAD under traffic         72 cycles, status polls included
 =======================================  ====================================
 
-Not run yet: fault injection of single- and double-bit errors, and the
-closed loop.
+The closed loop (``rtt_fair``) runs and misses its fairness target, as
+described above and in :doc:`known_issues`.

@@ -3,6 +3,7 @@ package cs_tb_pkg;
 
   import cs_pkg::*;
   import cs_model_pkg::*;
+  import cs_tb_inject_pkg::*;
 
   `include "cs_tb_defs.svh"
   `include "cs_tb_util.svh"
@@ -16,6 +17,7 @@ package cs_tb_pkg;
   `include "cs_scoreboard.svh"
   `include "cs_env.svh"
   `include "cs_test.svh"
+  `include "cs_test_mem.svh"
   `include "cs_test_smoke_send.svh"
   `include "cs_test_smoke_fb.svh"
   `include "cs_test_smoke_rx.svh"
@@ -33,6 +35,22 @@ package cs_tb_pkg;
   `include "cs_test_error_flood.svh"
   `include "cs_test_throughput.svh"
   `include "cs_test_answer_bound.svh"
+  `include "cs_test_staleness.svh"
+  `include "cs_test_floor_idle.svh"
+  `include "cs_test_cap_revert.svh"
+  `include "cs_test_flow_move.svh"
+  `include "cs_test_wait_sweep.svh"
+  `include "cs_test_rx_corners.svh"
+  `include "cs_test_ece_sweep.svh"
+  `include "cs_test_rx_reroute.svh"
+  `include "cs_test_sbe_correct.svh"
+  `include "cs_test_dbe_poison.svh"
+  `include "cs_test_dbe_cfg_copy.svh"
+  `include "cs_test_dbe_flow_scrub.svh"
+  `include "cs_test_dbe_recv.svh"
+  `include "cs_test_error_flood_full.svh"
+  `include "cs_test_throughput_strict.svh"
+  `include "cs_test_rtt_fair.svh"
   `include "cs_test_list.svh"
 
 endpackage

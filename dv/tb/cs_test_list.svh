@@ -16,6 +16,22 @@ function automatic cs_test cs_test_create(string name);
   cs_test_param_load_traffic param_load_traffic;
   cs_test_error_flood error_flood;
   cs_test_throughput throughput;
+  cs_test_rtt_fair rtt_fair;
+  cs_test_sbe_correct sbe_correct;
+  cs_test_dbe_poison dbe_poison;
+  cs_test_dbe_cfg_copy dbe_cfg_copy;
+  cs_test_dbe_flow_scrub dbe_flow_scrub;
+  cs_test_dbe_recv dbe_recv;
+  cs_test_error_flood_full error_flood_full;
+  cs_test_throughput_strict throughput_strict;
+  cs_test_staleness staleness;
+  cs_test_floor_idle floor_idle;
+  cs_test_cap_revert cap_revert;
+  cs_test_flow_move flow_move;
+  cs_test_wait_sweep wait_sweep;
+  cs_test_rx_corners rx_corners;
+  cs_test_ece_sweep ece_sweep;
+  cs_test_rx_reroute rx_reroute;
   cs_test_answer_bound answer_bound;
   case (name)
     "smoke_send": begin
@@ -77,6 +93,70 @@ function automatic cs_test cs_test_create(string name);
     "error_flood": begin
       error_flood = new;
       return error_flood;
+    end
+    "staleness": begin
+      staleness = new;
+      return staleness;
+    end
+    "floor_idle": begin
+      floor_idle = new;
+      return floor_idle;
+    end
+    "cap_revert": begin
+      cap_revert = new;
+      return cap_revert;
+    end
+    "flow_move": begin
+      flow_move = new;
+      return flow_move;
+    end
+    "wait_sweep": begin
+      wait_sweep = new;
+      return wait_sweep;
+    end
+    "rx_corners": begin
+      rx_corners = new;
+      return rx_corners;
+    end
+    "ece_sweep": begin
+      ece_sweep = new;
+      return ece_sweep;
+    end
+    "rx_reroute": begin
+      rx_reroute = new;
+      return rx_reroute;
+    end
+    "sbe_correct": begin
+      sbe_correct = new;
+      return sbe_correct;
+    end
+    "dbe_poison": begin
+      dbe_poison = new;
+      return dbe_poison;
+    end
+    "dbe_cfg_copy": begin
+      dbe_cfg_copy = new;
+      return dbe_cfg_copy;
+    end
+    "dbe_flow_scrub": begin
+      dbe_flow_scrub = new;
+      return dbe_flow_scrub;
+    end
+    "dbe_recv": begin
+      dbe_recv = new;
+      return dbe_recv;
+    end
+    "error_flood_full": begin
+      error_flood_full = new;
+      return error_flood_full;
+    end
+    "throughput_strict": begin
+      throughput_strict = new;
+      return throughput_strict;
+    end
+    "rtt_fair": begin
+      rtt_fair = new;
+      return rtt_fair;
     end
     "throughput": begin
       throughput = new;
