@@ -272,10 +272,11 @@ The three RAMs are ``u_ctxmem.u_send_store.u_ram``,
 word *w* in bits 72 *w* to 72 *w* + 71, with its data bits 63 to 0 first and
 its eight check bits above them.
 
-At the default and layout sizes every RAM is built from macro tiles. Row *r*
-sits in bank *r* / 128 at address *r* mod 128, and codeword bit *b* in slice
-*b* / 64 at bit *b* mod 64, so the bit is
+A RAM of more than 4,096 bits is built from macro tiles. Row *r* sits in bank
+*r* / 128 at address *r* mod 128, and codeword bit *b* in slice *b* / 64 at
+bit *b* mod 64, so the bit is
 ``u_ram.g_macro.g_bank[r / 128].g_slice[b / 64].u_regfile.memory[r mod 128][b mod 64]``.
-At the formal size the RAMs are flops and the bit is
-``u_ram.g_flops.memory[r][b]``. Flip bits only in a row with no write-back
+A smaller RAM (the receiver RAM at the formal size) is flops, and its bit is
+``u_ram.g_flops.memory[r][b]``. A flop RAM is written by the wrapper's own
+process, so tests flip bits in macro tiles only. Flip bits only in a row with no write-back
 pending, because a write-back replaces the whole row.

@@ -26,8 +26,7 @@ covers the row, or says that none does yet.
      - High
      - A signal is stale when its age is above the floor and
        ``r * age > 4 * b_target * 10^9`` (16 times both for capacity).
-     - Unit test of cs_rate (staleness at high and floor rate). No top-level
-       test yet.
+     - ``staleness`` (top level) and the unit test of cs_rate.
    * - 2
      - After a 60 ms idle gap two sends arrive in consecutive cycles. The
        first takes the idle-credit branch, the second starts from the old V
@@ -35,14 +34,14 @@ covers the row, or says that none does yet.
      - High
      - The idle-credit advance is a one-cycle step at V's home stage and is
        forwarded like any other field.
-     - Unit test of cs_pacer. No top-level test yet.
+     - ``idle_credit`` and ``floor_idle`` (top level) and the unit test of cs_pacer.
    * - 3
      - Compressed time on one egress port: a fold one cycle after another
        fold reads the estimate before the first update.
      - Medium
      - The estimate's filter and the window state are one-cycle home-stage
        steps with forwarding.
-     - Unit test of cs_egress. No top-level test yet.
+     - Unit test of cs_egress (back-to-back folds on one port). No top-level test in compressed time yet.
    * - 4
      - The model took the issue order and the first-hop mark from inside the
        design, and a send_req with an egress_obs to its port in one cycle had
@@ -50,22 +49,20 @@ covers the row, or says that none does yet.
      - Medium
      - Lanes issue in acceptance order with stated tie rules, and the mark
        visibility rule (``MARK_LAG`` = 2) makes the mark exact.
-     - ``same_cycle_fb_send`` and ``mark_lag`` (top level).
+     - ``same_cycle_fb_send`` and ``mark_lag``.
    * - 5
      - A flow paced at 8 KB/s is moved with FLOW_JOIN, which cleared its last
        deadline, so its next deadline went back by hundreds of milliseconds.
      - Medium
      - FLOW_JOIN sets F to V and keeps the last deadline.
-     - Unit test of cs_pacer. Top-level rejoin test and the pacer_order proof
-       not yet written.
+     - ``flow_move`` (top level) and the unit test of cs_pacer. The pacer_order proof is not landed yet.
    * - 6
      - PARAM_LOAD under traffic never finished, because scrub slots kept the
        lanes busy after the queues drained.
      - High
      - The quiesce suspends scrub slots and the starvation guard until the
        swap.
-     - Unit tests of cs_evq and cs_csr. Top-level test under full traffic
-       not yet written.
+     - ``param_load_traffic`` and the unit tests of cs_evq and cs_csr.
    * - 7
      - The block is reset alone while the source holds four credits. After the
        sweep the block grants four more and eight transfers meet a four-entry
@@ -74,43 +71,41 @@ covers the row, or says that none does yet.
      - ``init_done_o`` is low in reset and during the sweep, the source holds
        its count at zero meanwhile, and credits are granted only after it
        rises.
-     - Unit test of cs_evq. Reset in mid-traffic at the top level not yet
-       written.
+     - ``reset_traffic``.
    * - 8
      - CTX_OPEN in the first cycle after reset collided with the init sweep
        and left the row closed after an OK status.
      - Medium
      - Commands are held until the sweep ends.
-     - Unit test of cs_csr. Top-level test not yet written.
+     - ``reset_traffic`` (CTX_OPEN written in the first cycle after reset).
    * - 9
      - Six error sources reporting every cycle met one log write port, so
        accepted events were neither answered nor logged.
      - Medium
      - Every error is counted per source and cause at once, the log is fed
        from per-source staging with run merging, and drops are counted.
-     - Unit test of cs_csr. Top-level error flood not yet written.
+     - ``error_flood`` and ``error_flood_full``.
    * - 10
      - The latency count left out the V advance, which must wait for the
        rate step just before it.
      - High
      - Stage table recounted with V after the rate loop: send_rsp 19 cycles
        after the send_req, with the reciprocal in parallel.
-     - Latency test not yet written.
+     - ``latency``.
    * - 11
      - Same-context events a control interval apart in t_ns but a few cycles
        apart at issue cannot all be taken at one per cycle.
      - High
      - The hold stays for that compressed-time case only and is counted.
        Timestamps that advance with the clock never trigger it.
-     - Unit test of cs_evq (hold fires only in compressed time). Throughput
-       test not yet written.
+     - ``throughput`` and ``throughput_strict`` (compressed-time figure reported).
    * - 12
      - The 64-cycle answer bound left out the event's own hold and allowed
        several commands inside one wait, giving 67 and 69 cycles.
      - High
      - Acceptance-order issue keeps later commands behind, the own hold is
        counted and ``I_R`` = 6. The sums are 59 and 57 cycles.
-     - Formal proof and directed worst case not yet written.
+     - ``answer_bound`` (directed worst case, longest answer 49 cycles). The formal proof is not landed yet.
    * - 13
      - ece from a 16-bit reciprocal was off by up to 2^-13 before rounding,
        so an exact 8,000.45 came out as 7,999. The wait's error was also
@@ -118,7 +113,7 @@ covers the row, or says that none does yet.
      - Medium
      - The ece path uses a 24-bit reciprocal and A at full width, and both
        error budgets are written term by term.
-     - Unit tests of cs_recip and cs_rxest (accuracy sweeps).
+     - ``wait_sweep`` and ``ece_sweep``, and the unit tests of cs_recip, cs_pacer and cs_rxest.
    * - 14
      - A port's mark changes only on egress_obs. After a burst the port idles
        for 10 s, and the first send of a new aggregate reads the old mark,
@@ -126,7 +121,7 @@ covers the row, or says that none does yet.
      - High
      - Each port mark keeps the t_ns of its observation, and a send reads it
        as zero once it is older than the feedback staleness floor.
-     - ``mark_lag`` (stale mark case).
+     - ``mark_lag`` (a mark exactly ``fb_floor`` old and one ns older).
    * - 15
      - The staleness thresholds were to come from a reciprocal of the age
        inside two cycles, which cannot fit and would make every send late.
@@ -134,7 +129,7 @@ covers the row, or says that none does yet.
      - No reciprocal: the loop compares ``r * age`` against the constant
        ``4 * b_target * 10^9`` for every candidate in parallel and selects
        late.
-     - Unit test of cs_rate. Latency test not yet written.
+     - ``latency`` (sends that run a control step) and the unit test of cs_rate.
    * - 16
      - A send_req with a timestamp regression got no response, so every later
        response of the flow was matched to the wrong packet.
@@ -148,15 +143,14 @@ covers the row, or says that none does yet.
      - High
      - A poisoned row is unseeded like a fresh CTX_OPEN, and the next timed
        event seeds every timestamp with its own t_ns.
-     - Unit test of cs_ctxmem (poison values). Top-level test not yet
-       written.
+     - ``dbe_poison``.
    * - 18
      - A double-bit error in the configuration word closed the aggregate and
        lost the epoch, so an old finish tag came back valid after a reopen.
      - Medium
      - The configuration word is stored twice. One bad copy is repaired from
        the other, and poisoning bumps the epoch as usual.
-     - Unit test of cs_ctxmem. Top-level test not yet written.
+     - ``dbe_cfg_copy``.
    * - 19
      - A flow row with a double-bit error found by the scrubber was rewritten
        as unbound, so the flow failed until software rejoined it, unlike the
@@ -164,4 +158,4 @@ covers the row, or says that none does yet.
      - Medium
      - The scrubber writes a "binding lost" row with valid check bits, and the
        next send takes the binding from its request with F = V.
-     - Unit test of cs_ctxmem. Top-level test not yet written.
+     - ``dbe_flow_scrub``.

@@ -1,0 +1,82 @@
+Known issues
+============
+
+Each entry is a test that fails, a target that is missed, a feature not yet
+built or a weakness found by reasoning, with its reason. A failing test stays
+in the suite, marked ``known`` in ``dv/tests/suite.txt``, so the runner reports
+it without failing the run.
+
+Failing tests and missed targets
+--------------------------------
+
+* ``rtt_fair`` fails. After 30 simulated seconds the aggregates with 1 ms and
+  20 ms RTT run 17.0 % apart (target 10 %), the 20 ms one faster. The
+  floating-point loop model gives 18.3 % on the same set-up, so the law as the
+  algorithm document writes it misses the target here, and the design follows
+  the law. In the model the one-sided derivative term is the main cause
+  (7.1 % apart without it). The standing queue meets its target (+7.2 % of
+  q*). Measured by ``make test TEST=rtt_fair SEED=3``.
+* Timing at 400 MHz is not met. ``make synth`` reports a worst slack of
+  -351.9 ps on the netlist as written and -109.9 ps by the layout estimate
+  at the slow corner. The worst paths are the S-lane issue into the RAM read
+  enable, the egress window subtracts behind the port read, the rate step's
+  wide products and the reciprocal's first stage. The place-and-route flow
+  (``make pnr``) does not exist yet, so no routed figure is available.
+* Throughput in compressed time is below one event per cycle: 0.28 send_req
+  and 0.27 rx_pkt per cycle when consecutive events of one context are a
+  control interval (or ``w_min``) apart in t_ns, because of the issue hold.
+  With timestamps that advance with the clock both lanes take one event per
+  cycle. Measured by ``make test TEST=throughput SEED=1``.
+
+* The scrubber's starvation guard forces one scrub slot every 65,536 cycles
+  even under full traffic. A source whose credit loop is exactly four cycles
+  (the interface's derivation) then loses one transfer slot per guard slot,
+  so a run of more than 65,536 events at one per cycle sees one missed cycle.
+  The testbench's sources keep one credit of slack and do not show it.
+
+Not built yet
+-------------
+
+* ``make pnr`` (the layout at 512 aggregates and 2,048 flows, equivalence of
+  the routed netlist, the gate-level test from X) has no target.
+* The CI targets coverage, formal and mutants of the second tier are not part
+  of ``.ci/run`` yet.
+
+Deviations and limits of the design
+-----------------------------------
+
+* The pacer follows section 4 of "Congestion avoidance" as written: V advances
+  with wall-clock time at the aggregate's rate, so every backlogged flow of an
+  aggregate is paced at the whole rate r, and n busy flows send at n r. A
+  trial in the closed loop with two greedy flows in one aggregate sent
+  870,100 B/s at r = 435,100 B/s. The rate law then sees the sum and cuts
+  accordingly, but the aggregate's share is not r.
+* A stale capacity code is not written back. While it is stale the control
+  step uses the default floor and slope, and the next capacity code moves the
+  floor half way from the kept derived value instead of from the default.
+  Writing the default back would make r_min a loop result (see
+  :doc:`specification`, "Capacity staleness").
+* All terms of one control step are evaluated on the rate entering the step.
+  Section 5 of "Congestion avoidance" applies the additive term before the
+  probe, which differs in the second order only.
+* V and the finish tags compare modulo 2^64 in 56.8 bytes. A flow idle for more
+  than 2^55 bytes of its aggregate's service (three days at 2^37 B/s) reads as
+  ahead of V.
+* The epoch is 8 bits, so a flow that has not sent since 256 reopens of its
+  aggregate can find its old finish tag valid again.
+* A double-bit error in a flow row's last-deadline word restarts that flow's
+  last deadline at 0, so its next deadline may be earlier than the last one
+  returned.
+* A double-bit error in both copies of a sender configuration word closes the
+  aggregate with epoch 0.
+* ``deadline_ns`` is in whole ns, so a wait below about 2 us can only meet the
+  2^-12 relative target within the 0.5 ns of rounding that the interface
+  allows.
+* The enable polarities of the register-file macro's simulation model
+  (``rtl/sim/fakeregfile_128x64.sv``) are read from its pin names, because its
+  Liberty file gives no function. They must be checked against the macro
+  before tape-out.
+* The testbench's ``settle()`` can return in the cycle an event is popped from
+  a source but not yet accepted, so a command written right after it may meet
+  an event still in flight. The directed lane tests use their own settle that
+  samples after the edge.
