@@ -167,7 +167,9 @@ A multiplier keeps one register of multiplicand plus multiplier width. It
 starts with the multiplier in its low bits, and each step adds the
 multiplicand to the upper part when the low bit is set and shifts the whole
 register right by one, so the adder is one bit wider than the multiplicand (41
-bits at most). The steps run in cycles W+2 to W+39. In cycle W+40 every
+bits at most). The addend of each step (the multiplicand or zero) is
+registered in the step before, from the bit that is about to become the low
+bit, so a step is an add of two registers. The steps run in cycles W+2 to W+39. In cycle W+40 every
 relation is evaluated from the products and the staged registers and the
 violation bits are registered, and in W+41 the sequencer reads them. A load
 that fails is complete at the end of W+41, and a load that passes raises
@@ -200,9 +202,9 @@ Derived constants
 ~~~~~~~~~~~~~~~~~
 
 The dividers compute floor(2^50 / t) by long division with one quotient bit
-per cycle (a 37-bit compare and subtract). We run only the last 33 steps,
-starting from the partial remainder 2^17, which is exact for any t of 2^18 or
-more, so the quotient fits 33 bits. Its only value that does not fit the
+per cycle (a 37-bit compare and subtract), on a copy of t taken at the start.
+We run only the last 33 steps, starting from the partial remainder 2^17,
+which is exact for any t of 2^18 or more, so the quotient fits 33 bits. Its only value that does not fit the
 32-bit field is 2^32, for t = 2^18 exactly, and we clamp that to 2^32 - 1.
 Smaller t fail relation 29 and their quotient is never used. ``k_stale`` is
 the ``b_target * 10^9`` product shifted left by two.
@@ -349,7 +351,9 @@ just below 2^32 - 1 into four counters by hierarchical assignment and then
 checks that two increments in one cycle and later ones stop at the limit.
 
 The test passes in the simulator on seeds 1 to 8 (six from random initial
-state, two from X) and in Verilator on seeds 1 and 2. Synthesis of cs_csr alone at the
-ASAP7 slow corner meets 2.5 ns: about 32,000 cells, 8,700 of them registers,
-with the longest path from a registered error record through a counter
-increment. Formal proofs and coverage have not been run on this unit.
+state, two from X) and in Verilator on seeds 1 and 2. Synthesis of cs_csr
+alone at the ASAP7 slow corner meets 2.5 ns by the synthesis tool's layout
+estimate: about 36,000 cells, 8,900 of them registers. Timed as written,
+before any net is buffered, the longest paths are the divider steps (a
+37-bit subtract whose borrow selects the next remainder, -22 ps). Formal
+proofs and coverage have not been run on this unit.

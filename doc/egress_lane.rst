@@ -10,11 +10,12 @@ mix of ports, with no stall.
 
 The estimator keeps all its state in flops, one set per port. The window
 state has its home in stage 1, the estimate in stage 7 and the published code
-in stage 8. Each is read and written by a one-cycle step there, so
-back-to-back observations of one port update serially, however compressed
-their timestamps are. The unit is split into ``cs_egress`` (mark, estimate,
-code, response), ``cs_egress_window`` (window state) and ``cs_egress_rate``
-(drain rate, with ``cs_recip``).
+in stage 8. Each is updated by a one-cycle step there, and read one stage
+ahead with the writes of younger stages forwarded, so back-to-back
+observations of one port update serially, however compressed their
+timestamps are. The unit is split into ``cs_egress`` (mark, estimate, code,
+response), ``cs_egress_window`` (window state) and ``cs_egress_rate`` (drain
+rate, with ``cs_recip``).
 
 Ports
 -----
@@ -41,16 +42,19 @@ Stages
 =====  =====================================================================
 Stage  Work
 =====  =====================================================================
-0      mark and ecn_out, port mark written; window length, time since the
-       last fold and drained bytes, with the stage-1 observation forwarded
+0      mark and ecn_out, port mark written; window read, with the stage-1
+       write forwarded; the tests of the fold decision, the counted fill and
+       balance, the window length and the drained bytes
 1      fold decision and window update (home); byte count normalized;
        reciprocal of the window length started
 2      byte mantissa times 10^9 / 2^14
 3-4    (reciprocal)
-5      times the reciprocal mantissa
-6      align and saturate to the drain rate
+5      times the reciprocal mantissa, as two 16x8 rows
+6      rows summed, aligned and saturated to the drain rate; estimate read,
+       with the stage-7 and stage-8 writes forwarded
 7      estimate filter (home)
-8      code (home); response formed from the code of older observations
+8      estimate and code stored (code home); response formed from the code of
+       older observations
 9      egress_rsp register, ``rsp_valid_o`` high
 =====  =====================================================================
 
@@ -134,7 +138,8 @@ of the length go to the reciprocal. All steps are integer:
 2. ``scaled = (m * 61035) >> 16``, where 61,035 is 10^9 / 2^14 truncated.
 3. ``cs_recip`` gives ``1 / length`` as ``mant * 2^-(exp + 16)``, with ``exp``
    = floor(log2 length) and a 16-bit ``mant`` (:doc:`reciprocal`).
-4. ``product = scaled * mant``, 32 bits.
+4. ``product = scaled * mant``, 32 bits, formed as the sum of two 16x8
+   products, ``(scaled * mant[15:8]) * 2^8 + scaled * mant[7:0]``.
 5. ``rate = min(floor(product * 2^(lead - exp - 1)), 2^40 - 1)``, and 0 when
    delta is 0.
 
@@ -147,7 +152,7 @@ Estimate
 --------
 
 Each port keeps ``est`` (40 bits, B/s) and ``est_valid``. A closing window
-with rate r updates them in stage 7:
+with rate r updates them in stage 7 (they are stored in stage 8):
 
 * If ``est_valid`` is 0 or ``r > est``: when both_busy, ``est = r`` and
   ``est_valid = 1``. Otherwise nothing changes, because a window that opened
@@ -195,19 +200,34 @@ path, and a packet that carries 0 (unknown) takes the port's code.
 Forwarding
 ----------
 
-The window state is read and written in stage 1, and the estimate and code in
-stages 7 and 8, so an observation always finds the state left by every older
-one. The only values formed ahead of their home are the window length, the
-time since the last fold and the drained bytes, in stage 0, because the
-reciprocal must start from a register in stage 1. Stage 0 computes them both
-from the stored window and from the observation in stage 1. If that one is of
-the same port and reopens the window (or folds), its t_ns and byte counter are
-used instead. Back-to-back folds on one port, even closing in every cycle,
-therefore give the same results as the same observations spread out.
+Every state is read a stage ahead of its home, so that the home step starts
+from registers, and a read always finds the state left by every older
+observation.
 
-Parameters are read in the stage that uses them: ``q_shift`` and ``est_pkts``
-in stage 0, ``fold_spacing`` and ``est_stale`` in stage 1. They change only
-during a quiesce, when the lane is empty.
+The window is read in stage 0. When the observation in stage 1 is of the same
+port, the window it writes at the end of that cycle is taken instead of the
+stored one. Stage 0 then forms everything that stage 1 decides on: the time
+tests (``length > est_stale``, ``gap >= fold_spacing``, ``length = 0``), the
+counted fill and balance, the ``fill >= q + est_pkts`` test, the window length
+for the reciprocal and the drained bytes. Stage 1 only picks from these
+registered results and writes the window back. The ``est_stale`` and
+``fold_spacing`` tests and the counted balance are formed for each window the
+observation can find (the stored window, the one stage 1 leaves when it folds
+or reopens, and the one it leaves otherwise), and stage 1's decision picks
+among the results, so the decision is not followed by a wide select and an
+add in the same cycle.
+
+The estimate is read in stage 6 and stored in stage 8, together with the
+code. The read takes the value from stage 7 when that observation closes a
+window of the same port, else from stage 8 when that one does, else the
+stored estimate.
+
+Back-to-back folds on one port, even closing in every cycle, therefore give
+the same results as the same observations spread out.
+
+Parameters are read in the stage that uses them: ``q_shift``, ``est_pkts``,
+``fold_spacing`` and ``est_stale`` in stage 0. They change only during a
+quiesce, when the lane is empty.
 
 Reset
 -----
@@ -233,5 +253,12 @@ every other cycle, windows exactly at the 1/8, ``est_stale`` and
 ``fold_spacing`` limits, rates just above and below four code boundaries, and
 random links on all ports with the byte counter wrapping. It passes in
 two-state runs from random state, in four-state runs from X, and in
-Verilator. A synthesis run of the unit alone at the slow corner, with 0.5 ns
-of input and output delay, met the 2.5 ns clock.
+Verilator.
+
+Synthesis of the unit alone at the slow corner, with 0.5 ns of input and
+output delay, meets the 2.5 ns clock by the synthesis tool's layout estimate
+(12 ps to spare). Timed as written, before any net is buffered, the worst path
+between registers is the estimate filter of stage 7 (-60 ps), whose 40-bit
+sum the tool builds as a ripple chain, and the paths from the observation
+inputs into stage 0 miss by up to 127 ps. In the full design those inputs come
+from a register in cs_evq.

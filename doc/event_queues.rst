@@ -11,8 +11,9 @@ egress_obs in the cycle after it arrives and never waits.
 The unit is split into ``cs_evq`` (queues, order, lane issue, commands,
 quiesce) and four submodules: ``cs_evq_accept`` (the checks and the mark
 sample), ``cs_evq_credit`` (credit return of one channel), ``cs_evq_order``
-(the order FIFO) and ``cs_evq_hold`` (the hold of one lane). The queues are
-``cs_credit_fifo`` instances.
+(the order FIFO) and ``cs_evq_hold`` (the hold of one lane, with a copy of
+the ctx and t_ns of its queued events). The queues are ``cs_credit_fifo``
+instances.
 
 Ports
 -----
@@ -154,7 +155,9 @@ times at full width, so only the compare depends on the send's own t_ns.
 
 cs_egress updates a port's mark at the end of the cycle in which an
 egress_obs issues, and cs_evq issues every egress_obs in the cycle after it is
-accepted. An egress_obs accepted in cycle *c*\ -2 therefore issues in *c*\ -1
+accepted. The E lane takes the observation from a register of its own, which
+is loaded at acceptance, because its queue never holds more than that one
+entry. An egress_obs accepted in cycle *c*\ -2 therefore issues in *c*\ -1
 and is visible to a send accepted in cycle *c*, and one accepted in *c*\ -1
 is not. This is the visibility rule with ``MARK_LAG`` = 2, and it holds
 exactly. A mark left by an old burst on an idle port reads as zero once it is
@@ -221,8 +224,7 @@ or ``w_min`` (R). The candidate is held in any cycle in which an operation
 issued in one of the last ``I_S`` = 3 cycles (S) or ``I_R`` = 6 cycles (R) has
 the same ctx and a threshold at or below the candidate's t_ns. A held
 candidate blocks its lane and is never overtaken, and the held cycle stays
-empty (no scrub goes in), which keeps the 64-bit compare away from the
-selection of the issue record. ``hold_s_o`` and ``hold_r_o`` are high in every
+empty (no scrub goes in). ``hold_s_o`` and ``hold_r_o`` are high in every
 held cycle.
 
 With the default control interval of 1 ms, two sends of one context with t
@@ -230,6 +232,23 @@ With the default control interval of 1 ms, two sends of one context with t
 apart, with three held cycles between them. With t = 5,000,000 and 5,999,999
 they issue in consecutive cycles. Timestamps that advance with the clock never
 hold.
+
+The hold is decided a cycle ahead, so that the lane's issue and the RAM read
+enables behind it start from registers. ``cs_evq_hold`` keeps the ctx, t_ns
+and timed flag of every queued fb_in and send_req (S lane) or rx_pkt (R lane)
+in queue order, beside the ``cs_credit_fifo`` that holds the whole event, and
+with each of them a mask of ``I_S`` (or ``I_R``) bits. Bit k is set when the
+operation issued k + 1 cycles ago blocks the event. In the cycle of a timed
+issue every queued event is compared with the issuing head, and an event that
+arrives is compared with the issue of its cycle and the window registers.
+The masks shift by one bit each cycle, and the hold of the candidate is the OR
+of its queue head's mask. The issue record takes the candidate's ctx and t_ns
+from the same copies. The issue's own t_ns is kept for one cycle and its
+threshold is formed as it moves on, so the compare in the issue cycle is a
+difference, ``t_ns - t_issue >= spacing``, which gives the same result as the
+saturated threshold. Pops come late in the cycle, so each event is compared
+with the head of every queue of the lane, and the pops only pick the result
+that counts.
 
 Scrub slots
 -----------
@@ -286,10 +305,12 @@ The RTL asserts that:
   overflows;
 * every order tag has its entry, and the order FIFO counts match the queues;
 * nothing issues and no command is accepted before ``init_done_i``;
-* a hold never lasts more than ``I_S`` or ``I_R`` cycles, and a held
-  candidate does not issue;
-* an egress_obs never waits in its queue, and no scrub slot is issued during
-  a quiesce;
+* a hold never lasts more than ``I_S`` or ``I_R`` cycles, a held candidate
+  does not issue, and the hold decided ahead equals the compare of the
+  candidate with the window in its own cycle;
+* the copies of the queue heads in ``cs_evq_hold`` equal the queues;
+* an egress_obs never waits in its queue, the E lane's register equals the
+  queue head, and no scrub slot is issued during a quiesce;
 * a command is held stable until it is accepted.
 
 Verification
@@ -308,5 +329,13 @@ range, ece and regression errors and commands in clock and compressed time,
 mark sampling with stale marks, the scrub guard under full load, a quiesce
 under traffic, and a reset in mid-traffic followed by a send in the first
 cycle that credits allow. It passes in two-state runs from random state, in
-four-state runs from X, and in Verilator. A synthesis run of the unit alone at
-the slow corner, with 0.5 ns of input and output delay, met the 2.5 ns clock.
+four-state runs from X, and in Verilator.
+
+Synthesis of the unit alone at the slow corner, with 0.5 ns of input and
+output delay, meets the 2.5 ns clock by the synthesis tool's layout estimate
+(66 ps to spare). Timed as written, before any net is buffered, every path
+between registers has at least 110 ps to spare, and the paths that miss start
+at inputs: the send_req fields into the queue entry and its first-hop marks
+(-145 ps) and the spacing parameters into the hold masks (-173 ps). In the
+full design the parameters come from cs_csr's registers and those paths meet,
+while the send_req paths start at the block's ports.

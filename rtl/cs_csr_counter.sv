@@ -12,16 +12,30 @@ module cs_csr_counter #(
     output logic [    COUNT_W-1:0] count_o
 );
 
-  logic [COUNT_W-1:0] count_q;
-  logic [  COUNT_W:0] sum;
+  localparam int unsigned LOW_W = INCREMENT_W + 1;
+  localparam int unsigned HIGH_W = COUNT_W - LOW_W;
 
-  assign sum = {1'b0, count_q} + (COUNT_W + 1)'(increment_i);
+  logic [COUNT_W-1:0] count_q;
+  logic [    LOW_W:0] low_sum;
+  logic [ HIGH_W-1:0] high;
+  logic [ HIGH_W-1:0] high_next;
+  logic               carry;
+
+  // The increment only reaches the low bits, and their carry picks the upper
+  // bits or their increment, formed ahead from the register. The increment
+  // is often the last signal of its cycle.
+  assign low_sum   = {1'b0, count_q[LOW_W-1:0]} + (LOW_W + 1)'(increment_i);
+  assign carry     = low_sum[LOW_W];
+  assign high      = count_q[COUNT_W-1:LOW_W];
+  assign high_next = high + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
-    end else if (increment_i != '0) begin
-      count_q <= sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+    end else if (carry) begin
+      count_q <= (high == '1) ? '1 : {high_next, low_sum[LOW_W-1:0]};
+    end else begin
+      count_q <= {high, low_sum[LOW_W-1:0]};
     end
   end
 
@@ -29,8 +43,8 @@ module cs_csr_counter #(
 
   // Assertions
 `ifndef SYNTHESIS
-  if (INCREMENT_W >= COUNT_W) begin : g_size_check
-    $error("cs_csr_counter needs INCREMENT_W < COUNT_W");
+  if (INCREMENT_W + 1 >= COUNT_W) begin : g_size_check
+    $error("cs_csr_counter needs INCREMENT_W + 1 < COUNT_W");
   end
 
   never_decreases_a :

@@ -4,7 +4,8 @@
 // last QUOTIENT_W steps of the long division are run, starting from the
 // partial remainder 2^(DIVIDEND_SHIFT - QUOTIENT_W), which is exact when that
 // value is below the divisor. The checker refuses smaller divisors, and the
-// result for them is meaningless.
+// result for them is meaningless. The divisor is registered at the start, so
+// the step reads it from a register of its own.
 module cs_csr_div #(
     parameter int unsigned DIVISOR_W = 36,
     parameter int unsigned QUOTIENT_W = 33,
@@ -24,6 +25,7 @@ module cs_csr_div #(
   localparam int unsigned STEP_W = $clog2(QUOTIENT_W + 1);
   localparam logic [DIVISOR_W-1:0] FIRST_REMAINDER = DIVISOR_W'(1) << (DIVIDEND_SHIFT - QUOTIENT_W);
 
+  logic [ DIVISOR_W-1:0] divisor_q;
   logic [ DIVISOR_W-1:0] remainder_q;
   logic [QUOTIENT_W-1:0] quotient_q;
   logic [    STEP_W-1:0] steps_left_q;
@@ -33,8 +35,14 @@ module cs_csr_div #(
 
   // The dividend bits brought down here are all zero
   assign shifted    = {remainder_q, 1'b0};
-  assign difference = {1'b0, shifted} - {2'b00, divisor_i};
-  assign fits       = !difference[DIVISOR_W+1];
+  assign difference = {1'b0, shifted} - {2'b00, divisor_q};
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      divisor_q <= divisor_i;
+    end
+  end
+  assign fits = !difference[DIVISOR_W+1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,8 +1,9 @@
 // Egress lane: port mark, busy-period capacity estimator and the quarter-log2
 // capacity code, one observation per cycle. The mark is formed and published
-// in the issue cycle. The window state (stage 1), the estimate (stage 7) and
-// the code (stage 8) each have one home stage, and the response leaves
-// E_LATENCY - 1 cycles after issue with the code of every older observation.
+// in the issue cycle. The window state is updated in stage 1 and the estimate
+// in stage 7, each read a stage ahead with the younger writes forwarded, and
+// the code follows in stage 8. The response leaves E_LATENCY - 1 cycles after
+// issue with the code of every older observation.
 module cs_egress
   import cs_pkg::*;
 #(
@@ -177,32 +178,56 @@ module cs_egress
   );
 
   // ---------------------------------------------------------------------------
-  // Stage 7: estimate
+  // Stage 6: estimate read, stage 7: estimate filter
   // ---------------------------------------------------------------------------
 
-  logic [NUM_PORT_MAX-1:0]            est_valid_q;
-  logic [NUM_PORT_MAX-1:0][EST_W-1:0] est_q;
-  logic [      PORT_W-1:0]            home_port;
-  logic                               home_close;
-  logic                               known;
-  logic [       EST_W-1:0]            estimate;
-  logic                               higher;
-  logic [       EST_W-1:0]            decayed;
-  logic                               est_valid_next;
-  logic [       EST_W-1:0]            est_next;
+  // The filter result is stored in stage 8, together with the code, and the
+  // read in stage 6 takes it from stages 7 and 8 while it is not stored yet.
+  // This keeps the port decode and the eight copies off the filter's output.
+  logic  [NUM_PORT_MAX-1:0]            est_valid_q;
+  logic  [NUM_PORT_MAX-1:0][EST_W-1:0] est_q;
+  logic  [      PORT_W-1:0]            read_port;
+  logic                                s7_known_q;
+  logic  [       EST_W-1:0]            s7_est_q;
+  logic  [      PORT_W-1:0]            home_port;
+  logic                                home_close;
+  logic                                higher;
+  logic  [       EST_W-1:0]            decayed;
+  logic                                est_valid_next;
+  logic  [       EST_W-1:0]            est_next;
+  logic                                s8_update_q;
+  logic                                s8_valid_q;
+  logic  [       EST_W-1:0]            s8_est_q;
+  lane_t                               last;
 
   assign home_port = lane_q[HOME_EST].port;
   assign home_close = valid_q[HOME_EST] && close_q[HOME_EST];
-  assign known = est_valid_q[home_port];
-  assign estimate = est_q[home_port];
-  assign higher = !known || (rate > estimate);
+  assign read_port = lane_q[HOME_EST-1].port;
+  assign last = lane_q[LAST];
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[HOME_EST-1]) begin
+      if (home_close && home_port == read_port) begin
+        s7_known_q <= est_valid_next;
+        s7_est_q   <= est_next;
+      end else if (s8_update_q && last.port == read_port) begin
+        s7_known_q <= s8_valid_q;
+        s7_est_q   <= s8_est_q;
+      end else begin
+        s7_known_q <= est_valid_q[read_port];
+        s7_est_q   <= est_q[read_port];
+      end
+    end
+  end
+
+  assign higher  = !s7_known_q || (rate > s7_est_q);
 
   // Slow decay: est - est/16 + rate/16, each sixteenth truncated
-  assign decayed = estimate - (estimate >> 4) + (rate >> 4);
+  assign decayed = s7_est_q - (s7_est_q >> 4) + (rate >> 4);
 
   always_comb begin
-    est_valid_next = known;
-    est_next = estimate;
+    est_valid_next = s7_known_q;
+    est_next = s7_est_q;
     if (higher) begin
       if (both_busy_q[HOME_EST]) begin
         est_valid_next = 1'b1;
@@ -213,25 +238,11 @@ module cs_egress
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      est_valid_q <= '0;
-      est_q       <= '0;
-    end else if (home_close) begin
-      est_valid_q[home_port] <= est_valid_next;
-      est_q[home_port]       <= est_next;
-    end
-  end
-
   // ---------------------------------------------------------------------------
-  // Stage 8: code and response
+  // Stage 8: estimate and code stored, response
   // ---------------------------------------------------------------------------
 
-  logic                                         s8_update_q;
-  logic                                         s8_valid_q;
-  logic           [       EST_W-1:0]            s8_est_q;
   logic           [NUM_PORT_MAX-1:0][CAP_W-1:0] code_q;
-  lane_t                                        last;
   logic           [       CAP_W-1:0]            code;
   logic                                         stamp;
   cs_egress_rsp_t                               response;
@@ -251,7 +262,15 @@ module cs_egress
     end
   end
 
-  assign last = lane_q[LAST];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      est_valid_q <= '0;
+      est_q       <= '0;
+    end else if (s8_update_q) begin
+      est_valid_q[last.port] <= s8_valid_q;
+      est_q[last.port]       <= s8_est_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -319,9 +338,16 @@ module cs_egress
   assert property (rate_valid == home_close)
   else $error("drain rate not at the estimate stage");
 
+  // The estimate read ahead is the port's estimate with the write of stage 8
+  estimate_read_a :
+  assert property (home_close |-> ((s8_update_q && last.port == home_port)
+      ? (s7_known_q == s8_valid_q && s7_est_q == s8_est_q)
+      : (s7_known_q == est_valid_q[home_port] && s7_est_q == est_q[home_port])))
+  else $error("estimate read ahead differs from the port's estimate");
+
   for (genvar p = 0; p < NUM_PORT_MAX; p++) begin : g_code_checks
     code_known_a :
-    assert property (!s8_update_q |-> ((code_q[p] != '0) == est_valid_q[p]))
+    assert property ((code_q[p] != '0) == est_valid_q[p])
     else $error("port %0d code disagrees with its estimate", p);
   end
 

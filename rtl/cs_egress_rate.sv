@@ -118,16 +118,17 @@ module cs_egress_rate
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 5: times the reciprocal mantissa
+  // Stage 5: times the reciprocal mantissa, as two rows of 16x8
   // ---------------------------------------------------------------------------
 
-  logic        [PRODUCT_W-1:0] product;
-  logic        [PRODUCT_W-1:0] s6_product_q;
-  logic signed [  SHIFT_W-1:0] s6_shift_q;
-  logic                        s6_zero_q;
-  logic                        s6_valid_q;
+  localparam int unsigned HALF_W = MANT_W / 2;
+  localparam int unsigned ROW_W = MANT_W + HALF_W;
 
-  assign product = PRODUCT_W'(scaled_q[CARRY]) * PRODUCT_W'(recip_mant);
+  logic        [  ROW_W-1:0] s6_high_q;
+  logic        [  ROW_W-1:0] s6_low_q;
+  logic signed [SHIFT_W-1:0] s6_shift_q;
+  logic                      s6_zero_q;
+  logic                      s6_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,24 +141,27 @@ module cs_egress_rate
   // rate = product * 2^(lead - exp - 1)
   always_ff @(posedge clk_i) begin
     if (carry_valid_q[CARRY]) begin
-      s6_product_q <= product;
+      s6_high_q  <= ROW_W'(scaled_q[CARRY]) * ROW_W'(recip_mant[MANT_W-1:HALF_W]);
+      s6_low_q   <= ROW_W'(scaled_q[CARRY]) * ROW_W'(recip_mant[HALF_W-1:0]);
       s6_shift_q <= SHIFT_W'(carry_lead_q[CARRY]) - SHIFT_W'(recip_exp) - SHIFT_W'(1);
-      s6_zero_q <= carry_zero_q[CARRY] || recip_zero;
+      s6_zero_q  <= carry_zero_q[CARRY] || recip_zero;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: align and saturate
+  // Stage 6: sum the rows, align and saturate
   // ---------------------------------------------------------------------------
 
+  logic        [      PRODUCT_W-1:0] product;
   logic signed [        SHIFT_W-1:0] right;
   logic        [PRODUCT_W+EST_W-1:0] aligned;
   logic        [          EST_W-1:0] rate;
   logic                              rate_valid_q;
   logic        [          EST_W-1:0] rate_q;
 
+  assign product = {s6_high_q, HALF_W'(0)} + PRODUCT_W'(s6_low_q);
   assign right   = SHIFT_W'(EST_W) - s6_shift_q;
-  assign aligned = {s6_product_q, EST_W'(0)} >> right;
+  assign aligned = {product, EST_W'(0)} >> right;
 
   always_comb begin
     if (s6_zero_q) begin

@@ -1,8 +1,9 @@
-// Window state of the egress capacity estimator, one window per port. The
-// state is read and written in stage 1, so back-to-back observations of one
-// port see each other's updates. The window length and the drained bytes
-// are formed in stage 0, with the stage-1 observation forwarded, because
-// the reciprocal needs them registered at the start of stage 1.
+// Window state of the egress capacity estimator, one window per port. Stage 0
+// reads the port's window, with the write of the stage-1 observation
+// forwarded, and forms every test of the fold decision, the window length
+// and the drained bytes. Stage 1 decides from those registered results and
+// writes the window back, so back-to-back observations of one port see each
+// other's updates.
 module cs_egress_window
   import cs_pkg::*;
 #(
@@ -31,10 +32,10 @@ module cs_egress_window
   localparam int unsigned FILL_W = 32;
   localparam int unsigned BALANCE_W = FILL_W + 4;
   localparam int unsigned NEED_W = QUEUED_W + 1;
+  localparam int unsigned STALE_W = $bits(params_i.est_stale);
+  localparam int unsigned SPACING_W = $bits(params_i.fold_spacing);
   localparam logic signed [BALANCE_W-1:0] EMPTY_STEP = -BALANCE_W'(7);
   localparam logic signed [BALANCE_W-1:0] BUSY_STEP = BALANCE_W'(1);
-  localparam logic signed [BALANCE_W-1:0] EMPTY_LIMIT = BALANCE_W'(7);
-  localparam logic signed [BALANCE_W-1:0] BUSY_LIMIT = -BALANCE_W'(1);
 
   // Saturating elapsed time, limited to ELAPSED_W bits
   function automatic logic [ELAPSED_W-1:0] gap(input logic [T_W-1:0] t_now,
@@ -44,63 +45,109 @@ module cs_egress_window
     return (difference[T_W-1:ELAPSED_W] != '0) ? '1 : difference[ELAPSED_W-1:0];
   endfunction
 
+  typedef struct packed {
+    logic                        open;
+    logic                        busy;
+    logic [FILL_W-1:0]           fill;
+    logic signed [BALANCE_W-1:0] balance;
+    logic [T_W-1:0]              start;
+    logic [T_W-1:0]              fold;
+    logic [DRAIN_W-1:0]          bytes;
+  } window_t;
+
   // ---------------------------------------------------------------------------
   // Port state
   // ---------------------------------------------------------------------------
 
-  logic [NUM_PORT_MAX-1:0]                open_q;
-  logic [NUM_PORT_MAX-1:0]                busy_q;
-  logic [NUM_PORT_MAX-1:0][   FILL_W-1:0] fill_q;
-  logic [NUM_PORT_MAX-1:0][BALANCE_W-1:0] balance_q;
-  logic [NUM_PORT_MAX-1:0][      T_W-1:0] start_q;
-  logic [NUM_PORT_MAX-1:0][      T_W-1:0] fold_q;
-  logic [NUM_PORT_MAX-1:0][  DRAIN_W-1:0] bytes_q;
+  window_t     [NUM_PORT_MAX-1:0] window_q;
+  window_t                        written;
 
   // ---------------------------------------------------------------------------
-  // Stage 0: window length, time since the last fold and drained bytes
+  // Stage 0: read with forwarding, then the tests and the counted window
   // ---------------------------------------------------------------------------
 
-  logic                                   s1_valid_q;
-  logic [      PORT_W-1:0]                s1_port_q;
-  logic [         T_W-1:0]                s1_t_q;
-  logic [     DRAIN_W-1:0]                s1_bytes_q;
-  logic [    QUEUED_W-1:0]                s1_queued_q;
-  logic [      NEED_W-1:0]                s1_need_q;
-  logic [   ELAPSED_W-1:0]                s1_start_gap_q;
-  logic [   ELAPSED_W-1:0]                s1_fold_gap_q;
-  logic [     DRAIN_W-1:0]                s1_delta_q;
+  logic                           s1_valid_q;
+  logic        [      PORT_W-1:0] s1_port_q;
+  logic        [         T_W-1:0] s1_t_q;
+  logic        [     DRAIN_W-1:0] s1_bytes_q;
+  logic        [    QUEUED_W-1:0] s1_queued_q;
+  window_t                        s1_window_q;
+  logic        [      FILL_W-1:0] s1_fill_next_q;
+  logic signed [   BALANCE_W-1:0] s1_balance_next_q;
+  logic                           s1_stale_q;
+  logic                           s1_late_q;
+  logic                           s1_empty_window_q;
+  logic                           s1_enough_q;
+  logic        [   ELAPSED_W-1:0] s1_length_q;
+  logic        [     DRAIN_W-1:0] s1_delta_q;
 
-  logic                                   s1_fold;
-  logic                                   s1_reopen;
-  logic                                   forward_start;
-  logic                                   forward_fold;
-  logic [   ELAPSED_W-1:0]                start_gap;
-  logic [   ELAPSED_W-1:0]                fold_gap;
-  logic [     DRAIN_W-1:0]                delta;
+  logic                           fold;
+  logic                           rejected;
+  logic                           count;
+  logic                           reopen;
+  logic                           close;
+  logic                           forward;
+  window_t                        stored;
+  window_t                        current;
+  logic        [      NEED_W-1:0] need;
+  logic signed [   BALANCE_W-1:0] step;
+  logic                           counting;
+  logic        [      FILL_W-1:0] fill_next;
+  logic signed [   BALANCE_W-1:0] balance_stored;
+  logic signed [   BALANCE_W-1:0] balance_forward;
+  logic                           stale;
+  logic                           late;
+  logic                           empty_window;
+  logic                           enough;
 
-  // The stage-1 observation of the same port moves the window start or the
-  // fold time in this very cycle, so both candidates are formed and the
-  // late select picks one.
-  assign forward_start = s1_valid_q && s1_reopen && (s1_port_q == obs_i.port);
-  assign forward_fold  = s1_valid_q && s1_fold && (s1_port_q == obs_i.port);
+  // A closing window is never longer than est_stale, and est_stale and
+  // fold_spacing are far below 2^ELAPSED_W - 1, so the tests compare the raw
+  // differences and the saturation of the length never changes them.
+  function automatic logic stale_after(input logic [T_W-1:0] t_now, input logic [T_W-1:0] start,
+                                       input logic [STALE_W-1:0] limit);
+    return {1'b0, t_now} > {1'b0, start} + (T_W + 1)'(limit);
+  endfunction
+
+  function automatic logic late_after(input logic [T_W-1:0] t_now, input logic [T_W-1:0] fold_t,
+                                      input logic [SPACING_W-1:0] spacing);
+    return (spacing == '0) || ({1'b0, t_now} >= {1'b0, fold_t} + (T_W + 1)'(spacing));
+  endfunction
+
+  // The stage-1 observation writes its port's window at the end of this
+  // cycle, so an observation of the same port takes that write instead.
+  assign forward = s1_valid_q && (s1_port_q == obs_i.port);
+  assign stored = window_q[obs_i.port];
+  assign current = forward ? written : stored;
+
+  // Counting stops once q0 plus the observations reaches the top of the fill
+  // counter, and the balance (observations minus eight per empty one) with
+  // it. Both are counted here, and stage 1 only picks them.
+  assign need = NEED_W'(obs_i.queued) + NEED_W'(params_i.est_pkts);
+  assign step = (obs_i.queued == '0) ? EMPTY_STEP : BUSY_STEP;
+  assign counting = (current.fill != '1);
+  assign fill_next = current.fill + FILL_W'(counting);
+  assign enough = ({1'b0, current.fill} + (FILL_W + 1)'(counting)) >= (FILL_W + 1)'(need);
+
+  // The balance and the time tests are formed for each window the
+  // observation can find, the stored one and the two that stage 1 can leave,
+  // and stage 1's decisions pick among the results. A window that stage 1
+  // reopens has a fill of q0, which is never 2^32 - 1, so it always counts.
+  assign balance_stored = stored.balance + ((stored.fill != '1) ? step : '0);
+  assign balance_forward = reopen ? step : s1_balance_next_q + ((s1_fill_next_q != '1) ? step : '0);
 
   always_comb begin
-    logic [ELAPSED_W-1:0] start_gap_held;
-    logic [ELAPSED_W-1:0] fold_gap_held;
-    logic [ELAPSED_W-1:0] forward_gap;
-    logic [  DRAIN_W-1:0] delta_held;
-    logic [  DRAIN_W-1:0] delta_forward;
-
-    start_gap_held = gap(obs_i.t_ns, start_q[obs_i.port]);
-    fold_gap_held = gap(obs_i.t_ns, fold_q[obs_i.port]);
-    forward_gap = gap(obs_i.t_ns, s1_t_q);
-    delta_held = obs_i.drained_bytes - bytes_q[obs_i.port];
-    delta_forward = obs_i.drained_bytes - s1_bytes_q;
-
-    start_gap = forward_start ? forward_gap : start_gap_held;
-    fold_gap = forward_fold ? forward_gap : fold_gap_held;
-    delta = forward_start ? delta_forward : delta_held;
+    if (!forward) begin
+      stale = stale_after(obs_i.t_ns, stored.start, params_i.est_stale);
+      late  = late_after(obs_i.t_ns, stored.fold, params_i.fold_spacing);
+    end else begin
+      stale = reopen ? stale_after(obs_i.t_ns, s1_t_q, params_i.est_stale) :
+          stale_after(obs_i.t_ns, s1_window_q.start, params_i.est_stale);
+      late = fold ? late_after(obs_i.t_ns, s1_t_q, params_i.fold_spacing) :
+          late_after(obs_i.t_ns, s1_window_q.fold, params_i.fold_spacing);
+    end
   end
+
+  assign empty_window = obs_i.t_ns <= current.start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -112,14 +159,19 @@ module cs_egress_window
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      s1_port_q      <= obs_i.port;
-      s1_t_q         <= obs_i.t_ns;
-      s1_bytes_q     <= obs_i.drained_bytes;
-      s1_queued_q    <= obs_i.queued;
-      s1_need_q      <= NEED_W'(obs_i.queued) + NEED_W'(params_i.est_pkts);
-      s1_start_gap_q <= start_gap;
-      s1_fold_gap_q  <= fold_gap;
-      s1_delta_q     <= delta;
+      s1_port_q         <= obs_i.port;
+      s1_t_q            <= obs_i.t_ns;
+      s1_bytes_q        <= obs_i.drained_bytes;
+      s1_queued_q       <= obs_i.queued;
+      s1_window_q       <= current;
+      s1_fill_next_q    <= fill_next;
+      s1_balance_next_q <= forward ? balance_forward : balance_stored;
+      s1_stale_q        <= stale;
+      s1_late_q         <= late;
+      s1_empty_window_q <= empty_window;
+      s1_enough_q       <= enough;
+      s1_length_q       <= gap(obs_i.t_ns, current.start);
+      s1_delta_q        <= obs_i.drained_bytes - current.bytes;
     end
   end
 
@@ -127,82 +179,60 @@ module cs_egress_window
   // Stage 1: fold decision and window update
   // ---------------------------------------------------------------------------
 
-  logic                        open;
-  logic                        empty;
-  logic                        stale;
-  logic                        counting;
-  logic                        enough;
-  logic                        rejected;
-  logic                        count;
-  logic                        close;
-  logic        [     FILL_W:0] fill_next;
-  logic signed [BALANCE_W-1:0] balance;
-  logic signed [BALANCE_W-1:0] balance_next;
-
-  assign open = open_q[s1_port_q];
-  assign empty = (s1_queued_q == '0);
-  assign balance = balance_q[s1_port_q];
-  assign stale = s1_start_gap_q > ELAPSED_W'(params_i.est_stale);
-  assign s1_fold = !open || (s1_fold_gap_q >= ELAPSED_W'(params_i.fold_spacing));
-
-  // Counting stops once q0 plus the observations reaches the top of the fill
-  // counter, and the balance (observations minus eight per empty one) with it.
-  assign counting = (fill_q[s1_port_q] != '1);
-  assign fill_next = {1'b0, fill_q[s1_port_q]} + (FILL_W + 1)'(counting);
-  assign balance_next = counting ? balance + (empty ? EMPTY_STEP : BUSY_STEP) : balance;
-  assign enough = fill_next >= (FILL_W + 1)'(s1_need_q);
-  assign rejected = counting ? (empty ? balance < EMPTY_LIMIT : balance < BUSY_LIMIT) : balance < 0;
+  // More than 1/8 of the counted observations found the queue empty.
+  assign rejected = s1_balance_next_q < 0;
+  assign fold = !s1_window_q.open || s1_late_q;
 
   always_comb begin
-    count = 1'b0;
-    s1_reopen = 1'b0;
-    close = 1'b0;
+    count  = 1'b0;
+    reopen = 1'b0;
+    close  = 1'b0;
     if (s1_valid_q) begin
-      if (!s1_fold) begin
+      if (!fold) begin
         count = 1'b1;
-      end else if (!open || stale) begin
-        s1_reopen = 1'b1;
-      end else if (!enough) begin
+      end else if (!s1_window_q.open || s1_stale_q) begin
+        reopen = 1'b1;
+      end else if (!s1_enough_q) begin
         count = 1'b1;
-      end else if (rejected || (s1_start_gap_q == '0)) begin
-        s1_reopen = 1'b1;
+      end else if (rejected || s1_empty_window_q) begin
+        reopen = 1'b1;
       end else begin
-        close = 1'b1;
-        s1_reopen = 1'b1;
+        close  = 1'b1;
+        reopen = 1'b1;
       end
+    end
+  end
+
+  // The window as this observation leaves it
+  always_comb begin
+    written = s1_window_q;
+    if (fold) begin
+      written.fold = s1_t_q;
+    end
+    if (reopen) begin
+      written.open    = 1'b1;
+      written.busy    = (s1_queued_q != '0);
+      written.fill    = FILL_W'(s1_queued_q);
+      written.balance = '0;
+      written.start   = s1_t_q;
+      written.bytes   = s1_bytes_q;
+    end else if (count) begin
+      written.fill    = s1_fill_next_q;
+      written.balance = s1_balance_next_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q    <= '0;
-      busy_q    <= '0;
-      fill_q    <= '0;
-      balance_q <= '0;
-      start_q   <= '0;
-      fold_q    <= '0;
-      bytes_q   <= '0;
+      window_q <= '0;
     end else if (s1_valid_q) begin
-      if (s1_fold) begin
-        fold_q[s1_port_q] <= s1_t_q;
-      end
-      if (s1_reopen) begin
-        open_q[s1_port_q]    <= 1'b1;
-        busy_q[s1_port_q]    <= !empty;
-        fill_q[s1_port_q]    <= FILL_W'(s1_queued_q);
-        balance_q[s1_port_q] <= '0;
-        start_q[s1_port_q]   <= s1_t_q;
-        bytes_q[s1_port_q]   <= s1_bytes_q;
-      end else if (count) begin
-        fill_q[s1_port_q]    <= fill_next[FILL_W-1:0];
-        balance_q[s1_port_q] <= balance_next;
-      end
+      window_q[s1_port_q] <= written;
     end
   end
 
   assign close_o     = close;
-  assign both_busy_o = busy_q[s1_port_q] && !empty;
-  assign elapsed_o   = s1_start_gap_q;
+  assign both_busy_o = s1_window_q.busy && (s1_queued_q != '0);
+  assign elapsed_o   = s1_length_q;
   assign delta_o     = s1_delta_q;
 
   // Assertions
@@ -219,16 +249,42 @@ module cs_egress_window
   for (genvar p = 0; p < NUM_PORT_MAX; p++) begin : g_port_checks
     balance_bound_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $signed(
-        balance_q[p]
+        window_q[p].balance
     ) <= $signed(
-        {4'b0, fill_q[p]}
+        {4'b0, window_q[p].fill}
     ))
     else $error("port %0d window balance out of range", p);
 
     window_stays_open_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(open_q[p]) |-> open_q[p])
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+        window_q[p].open
+    ) |-> window_q[p].open)
     else $error("port %0d window closed", p);
   end
+
+  // The tests formed in stage 0 are those of the saturated lengths, and the
+  // counted window is that of the window read.
+  logic counting_read;
+  logic [FILL_W:0] fill_read_next;
+
+  assign counting_read  = (s1_window_q.fill != '1);
+  assign fill_read_next = {1'b0, s1_window_q.fill} + (FILL_W + 1)'(counting_read);
+
+  tests_match_lengths_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q |->
+      s1_stale_q == (s1_length_q > ELAPSED_W'(params_i.est_stale))
+      && s1_late_q == (gap(
+      s1_t_q, s1_window_q.fold
+  ) >= ELAPSED_W'(params_i.fold_spacing)) && s1_empty_window_q == (s1_length_q == '0) && s1_enough_q
+      == (fill_read_next >= (FILL_W + 1)'(s1_queued_q) + (FILL_W + 1)'(params_i.est_pkts)))
+  else $error("window tests differ from the lengths");
+
+  counted_window_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q |->
+      s1_fill_next_q == fill_read_next[FILL_W-1:0]
+      && s1_balance_next_q == s1_window_q.balance
+      + (counting_read ? ((s1_queued_q == '0) ? EMPTY_STEP : BUSY_STEP) : '0))
+  else $error("counted window differs from the window read");
 
   close_has_length_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

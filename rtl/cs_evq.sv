@@ -319,20 +319,29 @@ module cs_evq
   // S lane
   // ---------------------------------------------------------------------------
 
-  logic                                 scrub_enable;
-  s_tag_e                               s_push_tag    [3];
-  s_tag_e                               s_tag;
-  logic                                 s_order_empty;
-  logic   [$clog2(S_ORDER_DEPTH+1)-1:0] s_order_count;
-  logic                                 s_take;
-  logic                                 s_scrub;
-  logic                                 s_hold;
-  logic                                 s_timed;
-  logic   [                  CTX_W-1:0] s_ctx;
-  logic   [                    T_W-1:0] s_t;
-  logic   [                    T_W-1:0] s_newest_t_q;
-  logic   [                GUARD_W-1:0] s_guard_q;
-  logic                                 s_guard_force;
+  logic                                            scrub_enable;
+  s_tag_e                                          s_push_tag    [3];
+  s_tag_e                                          s_tag;
+  logic                                            s_order_empty;
+  logic   [$clog2(S_ORDER_DEPTH+1)-1:0]            s_order_count;
+  logic                                            s_take;
+  logic                                            s_scrub;
+  logic                                            s_hold;
+  logic                                            s_timed;
+  logic   [                  CTX_W-1:0]            s_ctx;
+  logic   [                    T_W-1:0]            s_t;
+  logic   [                    T_W-1:0]            s_newest_t_q;
+  logic   [                GUARD_W-1:0]            s_guard_q;
+  logic                                            s_guard_force;
+  logic   [                        1:0]            s_head_write;
+  logic   [                        1:0]            s_head_push;
+  logic   [                        1:0]            s_head_pop;
+  logic   [                        1:0]            s_head_timed;
+  logic   [                        1:0]            s_push_timed;
+  logic   [                        1:0][CTX_W-1:0] s_push_ctx;
+  logic   [                        1:0][  T_W-1:0] s_push_t;
+  logic   [                        1:0][CTX_W-1:0] s_head_ctx;
+  logic   [                        1:0][  T_W-1:0] s_head_t;
 
   assign scrub_enable  = init_done_i && !quiesce_req_i;
 
@@ -355,6 +364,38 @@ module cs_evq
       .count_o(s_order_count)
   );
 
+  // The hold keeps its own copy of the queued fb_in (queue 0) and send_req
+  // (queue 1) times, and the lane takes the candidate's ctx and t_ns from it.
+  assign s_head_write = {send_valid_i, fb_valid_i};
+  assign s_head_push  = {send_valid_i, fb_push};
+  assign s_head_pop   = {send_pop, fb_pop};
+  assign s_push_ctx   = {send_req_i.ctx, fb_in_i.ctx};
+  assign s_push_t     = {send_req_i.t_ns, fb_in_i.t_ns};
+  assign s_push_timed = {send_status == ST_OK, 1'b1};
+
+  cs_evq_hold #(
+      .WINDOW   (I_S),
+      .SPACING_W($bits(params_i.ctrl_interval)),
+      .QUEUES   (2),
+      .DEPTH    (DEPTH)
+  ) u_s_hold (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .write_i          (s_head_write),
+      .push_i           (s_head_push),
+      .push_ctx_i       (s_push_ctx),
+      .push_t_i         (s_push_t),
+      .push_timed_i     (s_push_timed),
+      .pop_i            (s_head_pop),
+      .spacing_i        (params_i.ctrl_interval),
+      .candidate_i      (!s_order_empty && (s_tag != TAG_S_CMD)),
+      .candidate_queue_i(s_tag == TAG_SEND),
+      .head_ctx_o       (s_head_ctx),
+      .head_t_o         (s_head_t),
+      .head_timed_o     (s_head_timed),
+      .hold_o           (s_hold)
+  );
+
   // Candidate at the head of the order
   always_comb begin
     s_timed = 1'b0;
@@ -362,38 +403,21 @@ module cs_evq
     s_t     = '0;
     case (s_tag)
       TAG_FB: begin
-        s_timed = 1'b1;
-        s_ctx   = fb_head.ctx;
-        s_t     = fb_head.t_ns;
+        s_timed = s_head_timed[0];
+        s_ctx   = s_head_ctx[0];
+        s_t     = s_head_t[0];
       end
       TAG_SEND: begin
-        s_timed = (send_head.status == ST_OK);
-        s_ctx   = send_head.req.ctx;
-        s_t     = send_head.req.t_ns;
+        s_timed = s_head_timed[1];
+        s_ctx   = s_head_ctx[1];
+        s_t     = s_head_t[1];
       end
       default: ;
     endcase
   end
 
-  cs_evq_hold #(
-      .WINDOW   (I_S),
-      .SPACING_W($bits(params_i.ctrl_interval))
-  ) u_s_hold (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .issue_i        (s_take && s_timed),
-      .issue_ctx_i    (s_ctx),
-      .issue_t_i      (s_t),
-      .spacing_i      (params_i.ctrl_interval),
-      .candidate_i    (!s_order_empty && s_timed),
-      .candidate_ctx_i(s_ctx),
-      .candidate_t_i  (s_t),
-      .hold_o         (s_hold)
-  );
-
   // A scrub takes every slot in which nothing is queued, and the guard takes
-  // one slot from a waiting operation. A held cycle stays empty, which keeps
-  // the hold compare off the select of the issue record.
+  // one slot from a waiting operation. A held cycle stays empty.
   assign s_guard_force = scrub_enable && (s_guard_q >= GUARD_LIMIT);
   assign s_take = !s_order_empty && !s_hold && !s_guard_force;
   assign s_scrub = s_guard_force || (scrub_enable && s_order_empty);
@@ -411,18 +435,18 @@ module cs_evq
       case (s_tag)
         TAG_FB: begin
           s_issue_o.op   = SOP_FB;
-          s_issue_o.ctx  = fb_head.ctx;
+          s_issue_o.ctx  = s_ctx;
           s_issue_o.ece  = fb_head.ece;
           s_issue_o.cap8 = fb_head.cap8;
-          s_issue_o.t_ns = fb_head.t_ns;
+          s_issue_o.t_ns = s_t;
         end
         TAG_SEND: begin
-          s_issue_o.op          = (send_head.status == ST_OK) ? SOP_SEND : SOP_SKIP;
+          s_issue_o.op          = s_timed ? SOP_SEND : SOP_SKIP;
           s_issue_o.skip_status = send_head.status;
-          s_issue_o.ctx         = send_head.req.ctx;
+          s_issue_o.ctx         = s_ctx;
           s_issue_o.flow        = send_head.req.flow;
           s_issue_o.bytes       = send_head.req.bytes;
-          s_issue_o.t_ns        = send_head.req.t_ns;
+          s_issue_o.t_ns        = s_t;
           s_issue_o.marks       = send_head.marks;
         end
         default: begin
@@ -468,6 +492,12 @@ module cs_evq
   logic                                 r_timed;
   logic   [                GUARD_W-1:0] r_guard_q;
   logic                                 r_guard_force;
+  logic   [                  CTX_W-1:0] r_ctx;
+  logic   [                    T_W-1:0] r_t;
+  // Every rx_pkt is timed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                 r_head_timed;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign r_push_tag[0] = TAG_RX;
   assign r_push_tag[1] = TAG_R_CMD;
@@ -491,18 +521,25 @@ module cs_evq
 
   cs_evq_hold #(
       .WINDOW   (I_R),
-      .SPACING_W(WIN_W)
+      .SPACING_W(WIN_W),
+      .QUEUES   (1),
+      .DEPTH    (DEPTH)
   ) u_r_hold (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .issue_i        (r_take && r_timed),
-      .issue_ctx_i    (rx_head.ctx),
-      .issue_t_i      (rx_head.t_ns),
-      .spacing_i      (params_i.w_min),
-      .candidate_i    (!r_order_empty && r_timed),
-      .candidate_ctx_i(rx_head.ctx),
-      .candidate_t_i  (rx_head.t_ns),
-      .hold_o         (r_hold)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .write_i          (rx_valid_i),
+      .push_i           (rx_push),
+      .push_ctx_i       (rx_pkt_i.ctx),
+      .push_t_i         (rx_pkt_i.t_ns),
+      .push_timed_i     (1'b1),
+      .pop_i            (rx_pop),
+      .spacing_i        (params_i.w_min),
+      .candidate_i      (!r_order_empty && r_timed),
+      .candidate_queue_i(1'b0),
+      .head_ctx_o       (r_ctx),
+      .head_t_o         (r_t),
+      .head_timed_o     (r_head_timed),
+      .hold_o           (r_hold)
   );
 
   assign r_guard_force = scrub_enable && (r_guard_q >= GUARD_LIMIT);
@@ -518,11 +555,11 @@ module cs_evq
       r_issue_o.ctx = scrub_recv_idx_i;
     end else if (r_timed) begin
       r_issue_o.op    = ROP_PKT;
-      r_issue_o.ctx   = rx_head.ctx;
+      r_issue_o.ctx   = r_ctx;
       r_issue_o.ecn   = rx_head.ecn;
       r_issue_o.cap8  = rx_head.cap8;
       r_issue_o.bytes = rx_head.bytes;
-      r_issue_o.t_ns  = rx_head.t_ns;
+      r_issue_o.t_ns  = r_t;
     end else begin
       r_issue_o = cmd_r_i;
     end
@@ -545,17 +582,28 @@ module cs_evq
   // E lane
   // ---------------------------------------------------------------------------
 
+  // The queue never holds more than the entry accepted in the last cycle, so
+  // the lane takes the observation from a register of its own and the queue
+  // only counts it. This keeps the read mux off the estimator's first stage.
+  egress_obs_t e_obs_q;
+
+  always_ff @(posedge clk_i) begin
+    if (egr_push) begin
+      e_obs_q <= egr_obs_i;
+    end
+  end
+
   assign egr_pop   = !egr_empty;
   assign e_valid_o = !egr_empty;
 
   always_comb begin
     e_obs_o               = '0;
-    e_obs_o.port          = egr_head.port;
-    e_obs_o.queued        = egr_head.queued;
-    e_obs_o.drained_bytes = egr_head.drained_bytes;
-    e_obs_o.pkt_ecn       = egr_head.pkt_ecn;
-    e_obs_o.pkt_cap8      = egr_head.pkt_cap8;
-    e_obs_o.t_ns          = egr_head.t_ns;
+    e_obs_o.port          = e_obs_q.port;
+    e_obs_o.queued        = e_obs_q.queued;
+    e_obs_o.drained_bytes = e_obs_q.drained_bytes;
+    e_obs_o.pkt_ecn       = e_obs_q.pkt_ecn;
+    e_obs_o.pkt_cap8      = e_obs_q.pkt_cap8;
+    e_obs_o.t_ns          = e_obs_q.t_ns;
   end
 
   // ---------------------------------------------------------------------------
@@ -651,6 +699,23 @@ module cs_evq
   egress_never_waits_a :
   assert property (egr_count <= COUNT_W'(1))
   else $error("egress_obs waited in its queue");
+
+  egress_copy_a :
+  assert property (!egr_empty |-> e_obs_q == egr_head)
+  else $error("egress_obs register differs from the queue head");
+
+  fb_head_copied_a :
+  assert property (!fb_empty |-> s_head_ctx[0] == fb_head.ctx && s_head_t[0] == fb_head.t_ns)
+  else $error("fb_in head copy differs from its queue");
+
+  send_head_copied_a :
+  assert property (!send_empty |-> s_head_ctx[1] == send_head.req.ctx
+      && s_head_t[1] == send_head.req.t_ns && s_head_timed[1] == (send_head.status == ST_OK))
+  else $error("send_req head copy differs from its queue");
+
+  r_head_copied_a :
+  assert property (!rx_empty |-> r_ctx == rx_head.ctx && r_t == rx_head.t_ns && r_head_timed)
+  else $error("R lane head copy differs from its queue");
 
   no_scrub_in_quiesce_a :
   assert property (quiesce_req_i |-> !s_scrub && !r_scrub)
