@@ -21,13 +21,13 @@ Stages
 =====  =================================================================
 Stage  Work
 =====  =================================================================
-10     rate in bytes per ns, reciprocal of r' started (4 cycles)
-11     increment r_in * dt, idle-credit burst, their difference
+10     rate in bytes per ns, dt clipped, reciprocal of r' started (4 cycles)
+11     increment r_in * dt, idle-credit burst, their difference and compares
 12     home of V: plain advance, idle credit, reset by CTX_OPEN
 13     home of F and the binding, lead s - V, sender row written back
 14     lead normalized to 16 bits, 10^9 folded into 1/r'
-15     wait product and its exponent
-16     wait scaled and rounded, added to t
+15     wait product, its exponent decoded into a byte and a bit place
+16     wait placed in two levels and rounded, added to t
 17     home of the last deadline, deadline clamp
 18     send_rsp, command completion and error record, flow row written back
 =====  =================================================================
@@ -87,9 +87,11 @@ takes F from positions 14 to 27 and treats a join at position 13 as "F reads
 as V".
 
 The whole step is one cycle. Stage 11 forms ``inc``, ``burst``,
-``min(burst, inc)`` and ``inc - burst``. Stage 12 forms ``V + inc``,
-``F + burst``, ``V + min(burst, inc)`` and the sign of
-``F - V - (inc - burst)`` in parallel and selects one of them.
+``inc - burst`` and the two compares ``inc > burst`` and ``inc < burst``
+side by side. Stage 12 forms ``V + inc``, ``V + burst``,
+``F + burst`` and the sign of ``F - V - (inc - burst)`` in parallel and
+selects one of them, so ``V + min(burst, inc)`` is a choice between two
+sums rather than a sum behind a choice.
 
 Finish tag and binding
 ----------------------
@@ -152,7 +154,10 @@ A lead of 0 gives a wait of 0, so a packet behind the virtual clock gets
 rounds half up. When the wait does not fit in 64 bits, or ``r' = 0`` with a
 nonzero lead, the deadline saturates. In hardware the product is shifted left
 by ``k + 34`` into 99 bits, bit 34 is 1 ns and bit 33 rounds. ``k`` above 32
-always overflows and ``k`` below -34 always rounds to 0.
+always overflows and ``k`` below -34 always rounds to 0. Stage 15 decodes
+``k + 34`` into a one-hot byte place (0 to 8) and a one-hot bit place (0 to
+7), and stage 16 shifts by the bit place and then by the byte place. A wait
+that rounds to 0 selects no byte place, so nothing is placed.
 
 For example, at ``r' = 2^20`` B/s (``r' = 2^36`` in 38.16) the reciprocal is
 ``M = 65535``, ``E = 36``. A lead of 1,500 bytes (384,000 in 56.8) gives

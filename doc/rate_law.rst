@@ -211,12 +211,27 @@ Pipeline
 
 The proportional cut needs two products in a row after dt is known (seconds,
 then times the mark), so cp_k is ready only at the end of stage 6. We
-therefore multiply r_in by p, by cp_k and by rise_k separately, one row per
-16-bit digit of the short operand, and add the rows once in stage 8. The
+therefore multiply r_in by p and by ``cp_k + cd_k`` in stage 7 without
+propagating a carry. Each product is a set of partial-product rows, one per
+bit of the short operand, and levels of 3:2 compressors reduce the rows to a
+sum row and a carry row (a pair). The rows of cp_k and of cd_k go into one
+reduction, so each congestion level needs one pair. Stage 8 adds ``r_in << 24``, the
+growth pair, the add row and the complement of the cut pair once, and the
 floors are taken only at the end, so the result is the exact
-``(r_in * mult_k) >> 24``. The staleness products need r_in too and are
-decided at the end of stage 7, so the rows of both nonzero candidates are
-formed and stage 8 picks one.
+``(r_in * mult_k) >> 24``. The staleness products need r_in too. Stage 6
+reduces each ``r_int * age`` to a pair, and stage 7 compares it with
+k_stale, picks the level and registers its cut pair, which is
+``r_in << 23`` when the cut is clamped. dtc times inv (stage 5) and a and
+a_def times secs(dtc) (stage 6) are reduced to pairs the same way.
+
+Every row is nonnegative, so no row of any level exceeds the total, and the
+two rows of a pair fit in the width of the product.
+
+The mark enters the proportional product aligned to M, as
+``mark_k << (15 - m_shift)``, which is at most 2^15. The product with
+secs(dt) then has its binary point at bit 23 for every M, so cp_k is
+``min(product >> 23, 2^23)`` with no shifter behind the multiply, and the
+result equals the formula above.
 
 =====  ====================================================================
 Stage  Work
@@ -225,17 +240,20 @@ Stage  Work
        r_min. Step decision and the idle test as one compare each against
        ``t - ctrl_interval`` and ``t - idle_cap - 1``, formed beside the
        forwarding mux. dt and dt_send.
-5      secs(dt) and secs(dtc) (constant products), dtc times inv as two
-       32x16 rows, the three ages and their clip, marks, ``t - bucket``,
-       the slope a.
-6      Loop entry: r_in, m_prev, r_bkt, t_bkt. p, cp_k (13x44 product,
-       shift and clamp), rise_k, r_int times each age (three rows each),
-       a and a_def times secs(dtc), the bucket test, the age floors.
-7      Staleness (the compare folded into the row sum), selection, add.
-       r_in times p, cp_k and rise_k (the last shifted into cd_k), and the
-       tests ``cd_k + cp_k >= 2^23``.
-8      r1: one sum of ``r_in << 24``, the p rows and ``add << 24``, less the
-       cut rows of the chosen level (``r_in << 23`` when the cut is clamped).
+5      secs(dt) and secs(dtc) as constant products of dt, with the clips
+       selected after the products, dtc times inv as a pair, the three
+       ages and their clip, marks aligned to M, ``t - bucket``, the
+       slope a.
+6      Loop entry: r_in, m_prev, r_bkt, t_bkt. p from its pair, cp_k
+       (16x44 product and clamp), cd_k, r_int times each age and
+       a and a_def times secs(dtc) as pairs, the bucket test, the age
+       floors.
+7      Staleness (the compare folded into the sum of each pair), selection,
+       both adds. r_in times p and times ``cp_k + cd_k`` as pairs, the
+       tests ``cd_k + cp_k >= 2^23``, and the cut pair of the chosen level.
+8      r1: one sum of ``r_in << 24``, the growth pair and ``add << 24``
+       (the add of the capacity choice), less the cut pair (added as
+       ``~sum + ~carry + 2``).
 9      Washout and clamp. ``3 * r1 + r_bkt`` is compared with ``4 * lo`` and
        ``4 * hi + 4`` beside the adder, so the clamp does not wait for the
        washout. Bucket restart. Loop exit for operations that run no step.
@@ -243,9 +261,12 @@ Stage  Work
 
 The loop and its neighbours are exact because the issue hold of the
 specification keeps every older step of the same row at least four positions
-ahead. Synthesis of the unit alone at the slow corner meets the 2.5 ns clock,
-with about 74,000 cells of which 11,600 are flops. The latest path is the age
-clip of stage 5.
+ahead. Synthesis of the unit alone at the slow corner gives about 84,000
+cells, 11,300 of them flops, and the synthesis tool's layout estimate meets
+the 2.5 ns clock with 47 ps to spare. Timed as written, with large fan-out
+nets still unbuffered, the worst path between registers misses by 82 ps. It
+is the proportional product of stage 6 (the aligned mark times secs(dt),
+and its clamp).
 
 Forwarding
 ----------

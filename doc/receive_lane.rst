@@ -189,8 +189,12 @@ Step 5 is the quarter step with an arithmetic shift,
 ``Wt`` with ``4 * w_min - 3 * W`` and ``4 * (w_max + 1) - 3 * W`` in parallel
 with the sum, so the clamp costs no extra add. Saturating ``Wt`` at
 ``2^35 - 1`` changes nothing, since any larger target already lands at or
-above ``w_max``. B is the saturated byte count, so a window that saw more
-than 16 MB sizes itself on ``2^24 - 1`` bytes.
+above ``w_max``. The hardware uses this and sends a saturated ``Wt`` (and
+``B = 0``) to ``w_max`` beside the compares, so the saturation test does not
+feed the sum. The one case where ``3 * W + 2^35 - 1`` stays below
+``4 * (w_max + 1)``, ``W = 0`` with ``w_max = 2^33 - 1``, gives ``w_max``
+from the quarter step as well. B is the saturated byte count, so a window
+that saw more than 16 MB sizes itself on ``2^24 - 1`` bytes.
 
 For example, ``b_target = 16,000``, ``E = 2^26``, ``B = 20,000`` and
 ``W = 2^26`` give ``P = 1,073,741,824,000``, ``eP = 39``, ``Pn = 64,000``,
@@ -213,8 +217,8 @@ Stage  Work
 7      ``As``, P summed
 8      P normalized to ``Pn``
 9      clamp limits of the resize
-10     ``Pn * M`` and its shift
-11     W home: ``Wt``, quarter step and clamp
+10     ``Pn * M``, its shift decoded into a one-hot byte and bit
+11     W home: ``Wt`` shifted in two levels, quarter step and clamp
 12     ``As * M`` partial products
 13     rx_ece home: sum and rounding of the mean
 14     write-back, fb_out and done
@@ -392,7 +396,9 @@ clamp, the W home stage and the zero flag of A) were all caught, nine by the
 model and the last by the write-back assertion, because no reachable state
 shows a wrong zero flag of A at the ports.
 
-Synthesis of cs_rxest alone at the slow ASAP7 corner, with 200 ps of input
-delay and 500 ps of output delay, met 2.5 ns with 28,320 cells and 5,183
-registers. The longest path runs from the match vector through the
-forwarding select of stage 6 into the window fields.
+Synthesis of cs_rxest alone at the slow ASAP7 corner, with 500 ps of input
+and output delay, gives 28,478 cells and 5,161 registers, and the synthesis
+tool's layout estimate meets 2.5 ns with 16 ps to spare. Timed as written,
+with large fan-out nets still unbuffered, the worst path between registers
+misses by 48 ps (W into the clamp limits of stage 9), and the last stage of
+the resize, into the W home, misses by 10 ps.

@@ -74,9 +74,20 @@ entry ``i``::
 This balances the relative error ``eps0 = 1 - m * y0 / 2^31`` at both ends of
 the interval. Every entry lies in ``[2^15, 2^16)`` (``SEED[0] = 65409``,
 ``SEED[255] = 32800``), and ``|eps0| <= 2^-9.01`` over every 16-bit
-mantissa. ``scripts/gen_recip_seed.py`` writes ``rtl/cs_recip_seed.svh`` and
-checks every range that the datapath widths below rely on, for every 16-bit
 mantissa.
+
+The first product of either variant, the top 16 mantissa bits times the seed,
+is only ever used modulo ``2^23``. A second table holds that product for the
+lowest mantissa of each entry::
+
+    BASE[i] = ((2^15 + 128 i) * SEED[i]) mod 2^23
+
+so the product is ``(BASE[i] + m16[6:0] * y0) mod 2^23``, where ``m16`` are
+the top 16 bits of the mantissa. The hardware forms it that way, which puts
+a 7x16 product behind the table instead of a 16x16 one.
+``scripts/gen_recip_seed.py`` writes both tables to
+``rtl/cs_recip_seed.svh`` and checks, for every 16-bit mantissa, the split
+product and every range that the datapath widths below rely on.
 
 Narrow variant
 ~~~~~~~~~~~~~~
@@ -90,7 +101,7 @@ and the missing 1 sits far below the result.
 =====  ========================================================  ================
 Step   Operation                                                 Width
 =====  ========================================================  ================
-1      ``p = m * y0``                                            16x16, unsigned
+1      ``p = m * y0`` (from ``BASE``)                            7x16, unsigned
 2      ``r = (NOT p)[22:7]`` as signed                           16
 3      ``c = y0 * r``                                            16x16, signed
 4      ``s = y0 + floor(c / 2^24) + c[23]``                      17
@@ -118,7 +129,7 @@ modulo ``2^26`` and bits 25 to 10 of the complement are used.
 =====  ========================================================  ================
 Step   Operation                                                 Width
 =====  ========================================================  ================
-1      ``pH = h * y0``, ``pL = l * y0``                          16x16 and 8x16
+1      ``pH = h * y0`` (from ``BASE``), ``pL = l * y0``          7x16 and 8x16
 2      ``r1 = (NOT pH)[22:7]`` as signed                         16
 3      ``c1 = y0 * r1``                                          16x16, signed
 4      ``a = c1[31:24]`` as signed, ``floor(c1 / 2^24)``         8
@@ -142,8 +153,8 @@ Pipeline
 =====  ===========================================  =======================================
 Stage  Narrow                                       Wide
 =====  ===========================================  =======================================
-1      normalize, seed lookup                       normalize, seed lookup
-2      ``p``, keep ``r``                            ``pH`` and ``pL``, keep ``r1``
+1      normalize                                    normalize
+2      seed lookup, ``p``, keep ``r``               seed lookup, ``pH`` and ``pL``, keep ``r1``
 3      ``c``                                        ``c1`` and ``P``
 4      round, clamp, output register                ``y1``, ``aH`` and ``aL``
 5                                                   ``S``, keep ``r2``
@@ -152,10 +163,13 @@ Stage  Narrow                                       Wide
 =====  ===========================================  =======================================
 
 An operand sampled with ``valid_i`` at one clock edge gives ``valid_o`` after
-``LATENCY`` edges (4 or 7). Stage 1 is the longest, because it holds a
-logarithmic normalize shifter of ``IN_W`` bits and the table. Synthesis at
-the slow ASAP7 corner with ``IN_W = 64`` met 2.5 ns for both variants, with a
-500 ps input delay on ``x_i``.
+``LATENCY`` edges (4 or 7). Stage 1 holds only the logarithmic normalize
+shifter of ``IN_W`` bits. The tables are read in stage 2 from the registered
+mantissa, so the shifter and the table lookup never share a cycle.
+Synthesis of the narrow variant alone with ``IN_W = 64`` at the slow ASAP7
+corner gives 1,852 cells and meets 2.5 ns as written, with 15 ps to spare
+behind the 500 ps input delay of ``x_i`` and 292 ps on the worst path
+between registers (stage 2).
 
 Error budget
 ------------

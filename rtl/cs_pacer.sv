@@ -67,6 +67,10 @@ module cs_pacer
   localparam int signed SHIFT_HIGH = 32;  // above this the wait overflows
   localparam int unsigned PLACE_W = WAIT_PRODUCT_W + SHIFT_HIGH - SHIFT_LOW;
   localparam int unsigned PLACE_SHIFT_W = $clog2(SHIFT_HIGH - SHIFT_LOW + 1);
+  localparam int unsigned FINE_W = 3;  // the place is split into bytes and bits
+  localparam int unsigned FINE_N = 1 << FINE_W;
+  localparam int unsigned COARSE_N = (SHIFT_HIGH - SHIFT_LOW) / FINE_N + 1;
+  localparam int unsigned FINE_PLACED_W = WAIT_PRODUCT_W + FINE_N - 1;
 
   localparam logic [INV_NS_W-1:0] NS_TO_SECS = INV_NS_W'(INV_NS);
   // round(10^9 / 2^14)
@@ -138,6 +142,7 @@ module cs_pacer
   logic [RATE_W+INV_NS_W-1:0] rate_scaled;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [RATE_NS_W-1:0] rate_ns_q;
+  logic [DT_W-1:0] dt_clipped_q;
 
   assign rate_scaled = (RATE_W + INV_NS_W)'(in_op_i.r_in) * (RATE_W + INV_NS_W)'(NS_TO_SECS);
 
@@ -145,6 +150,7 @@ module cs_pacer
     if (in_valid_i) begin
       op11_q <= in_op_i;
       rate_ns_q <= rate_scaled[RATE_NS_SHIFT+:RATE_NS_W];
+      dt_clipped_q <= (in_op_i.dt_send[T_W-1:DT_W] != '0) ? DT_MAX : in_op_i.dt_send[DT_W-1:0];
     end
   end
 
@@ -171,7 +177,6 @@ module cs_pacer
   // Stage 11: increment r_in * dt and the idle-credit burst
   // ---------------------------------------------------------------------------
 
-  logic [DT_W-1:0] dt_clipped;
   // Both products stay below 2^101, so the increments fit in 57 bits.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [RATE_NS_W+DT_W-1:0] increment_full;
@@ -181,32 +186,31 @@ module cs_pacer
   logic [VT_W-1:0] service;
   logic [VT_W-1:0] packet;
   logic [VT_W-1:0] burst;
-  logic [VT_W:0] margin;
 
   logic [VT_W-1:0] increment_q;
   logic [VT_W-1:0] burst_q;
-  logic [VT_W-1:0] shortest_q;
   logic [VT_W-1:0] margin_q;
   logic margin_positive_q;
+  logic increment_short_q;
   logic idle_q;
 
-  assign dt_clipped = (op11_q.dt_send[T_W-1:DT_W] != '0) ? DT_MAX : op11_q.dt_send[DT_W-1:0];
-  assign increment_full = (RATE_NS_W + DT_W)'(rate_ns_q) * (RATE_NS_W + DT_W)'(dt_clipped);
+  assign increment_full = (RATE_NS_W + DT_W)'(rate_ns_q) * (RATE_NS_W + DT_W)'(dt_clipped_q);
   assign service_full = (RATE_NS_W + IDLE_W)'(rate_ns_q) * (RATE_NS_W + IDLE_W)'(params_i.idle_cap);
   assign increment = VT_W'(increment_full >> SERVICE_SHIFT);
   assign service = VT_W'(service_full >> SERVICE_SHIFT);
   assign packet = VT_W'(op11_q.issue.bytes) << BYTE_FRAC_W;
   assign burst = (service > packet) ? service : packet;
-  assign margin = {1'b0, increment} - {1'b0, burst};
 
+  // The two compares run beside the difference, so that stage 12 selects
+  // between V + inc and V + burst instead of adding the smaller of them.
   always_ff @(posedge clk_i) begin
     if (valid_q[S_VINC+1]) begin
       op12_q <= op11_q;
       increment_q <= increment;
       burst_q <= burst;
-      shortest_q <= margin[VT_W] ? increment : burst;
-      margin_q <= margin[VT_W-1:0];
-      margin_positive_q <= !margin[VT_W] && (margin[VT_W-1:0] != '0);
+      margin_q <= increment - burst;
+      margin_positive_q <= increment > burst;
+      increment_short_q <= increment < burst;
       idle_q <= op11_q.dt_send > T_W'(params_i.idle_cap);
     end
   end
@@ -248,6 +252,7 @@ module cs_pacer
   logic [VT_W-1:0] past_margin;
   logic [VT_W-1:0] plain_vt;
   logic [VT_W-1:0] credit_vt;
+  logic [VT_W-1:0] burst_vt;
   logic [VT_W-1:0] short_vt;
   logic [VT_W-1:0] vt_new;
 
@@ -273,7 +278,8 @@ module cs_pacer
   assign past_margin = finish - vt_old - margin_q;
   assign plain_vt = vt_old + increment_q;
   assign credit_vt = finish + burst_q;
-  assign short_vt = vt_old + shortest_q;
+  assign burst_vt = vt_old + burst_q;
+  assign short_vt = increment_short_q ? plain_vt : burst_vt;
 
   always_comb begin
     vt_new = vt_old;
@@ -486,18 +492,40 @@ module cs_pacer
   assign wait_shift = SHIFT_W'(lead_exp_q) + SHIFT_W'(fold_top_q) - SHIFT_W'(recip_exp_q)
       + SHIFT_W'(WAIT_BIAS);
 
+  // The place of the product is decoded here into a byte and a bit, one-hot,
+  // so that stage 16 shifts in two levels. An underflow selects no byte and
+  // places nothing.
+  logic [PLACE_SHIFT_W-1:0] wait_place;
+  logic [PLACE_SHIFT_W-FINE_W-1:0] wait_place_byte;
+  logic wait_under;
+  logic [COARSE_N-1:0] place_byte;
+  logic [FINE_N-1:0] place_bit;
+
+  assign wait_place = PLACE_SHIFT_W'(wait_shift - SHIFT_W'(SHIFT_LOW));
+  assign wait_place_byte = wait_place[PLACE_SHIFT_W-1:FINE_W];
+  assign wait_under = lead_zero_q || wait_shift < SHIFT_W'(SHIFT_LOW);
+
+  always_comb begin
+    for (int position = 0; position < COARSE_N; position++) begin
+      place_byte[position] = !wait_under && wait_place_byte == (PLACE_SHIFT_W - FINE_W)'(position);
+    end
+    for (int position = 0; position < FINE_N; position++) begin
+      place_bit[position] = wait_place[FINE_W-1:0] == FINE_W'(position);
+    end
+  end
+
   logic [WAIT_PRODUCT_W-1:0] wait_product_q;
-  logic [PLACE_SHIFT_W-1:0] wait_place_q;
+  logic [COARSE_N-1:0] place_byte_q;
+  logic [FINE_N-1:0] place_bit_q;
   logic wait_over_q;
-  logic wait_under_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[S_FHOME+2]) begin
       late_q[S_FHOME+3] <= late_q[S_FHOME+2];
       wait_product_q <= WAIT_PRODUCT_W'(lead_mant_q) * WAIT_PRODUCT_W'(factor_q);
-      wait_place_q <= PLACE_SHIFT_W'(wait_shift - SHIFT_W'(SHIFT_LOW));
+      place_byte_q <= place_byte;
+      place_bit_q <= place_bit;
       wait_over_q <= !lead_zero_q && (rate_zero_q || wait_shift > SHIFT_W'(SHIFT_HIGH));
-      wait_under_q <= lead_zero_q || wait_shift < SHIFT_W'(SHIFT_LOW);
     end
   end
 
@@ -507,25 +535,41 @@ module cs_pacer
 
   // Bit -SHIFT_LOW of the placed product has weight 1 ns. The bit below it
   // rounds, and the top bit means the wait does not fit in 64 bits.
+  logic [FINE_PLACED_W-1:0] fine_placed;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [PLACE_W-1:0] placed;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [T_W-1:0] wait_ns;
   logic wait_round;
   logic [T_W:0] deadline_sum;
-  logic [T_W-1:0] deadline_raw;
 
-  assign placed = PLACE_W'(wait_product_q) << wait_place_q;
-  assign wait_ns = wait_under_q ? '0 : placed[-SHIFT_LOW+:T_W];
-  assign wait_round = !wait_under_q && placed[-SHIFT_LOW-1];
+  always_comb begin
+    fine_placed = '0;
+    for (int position = 0; position < FINE_N; position++) begin
+      fine_placed |= (FINE_PLACED_W'(wait_product_q) << position)
+          & {FINE_PLACED_W{place_bit_q[position]}};
+    end
+    placed = '0;
+    for (int position = 0; position < COARSE_N; position++) begin
+      placed |= (PLACE_W'(fine_placed) << (FINE_N * position)) & {PLACE_W{place_byte_q[position]}};
+    end
+  end
+
+  assign wait_ns = placed[-SHIFT_LOW+:T_W];
+  assign wait_round = placed[-SHIFT_LOW-1];
   assign deadline_sum = {1'b0, late_q[S_FHOME+3].t_ns} + {1'b0, wait_ns} + (T_W + 1)'(wait_round);
-  assign deadline_raw = (wait_over_q || placed[PLACE_W-1] || deadline_sum[T_W]) ? TIME_MAX
-      : deadline_sum[T_W-1:0];
+
+  // The saturation is applied at stage 17, where it joins the clamp's select
+  // instead of following the carry out of the sum here.
+  logic saturate_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[S_FHOME+3]) begin
       late_q[S_DHOME] <= late_q[S_FHOME+3];
-      late_q[S_DHOME].deadline <= late_q[S_FHOME+3].paced ? deadline_raw : late_q[S_FHOME+3].t_ns;
+      late_q[S_DHOME].deadline <= late_q[S_FHOME+3].paced ? deadline_sum[T_W-1:0]
+          : late_q[S_FHOME+3].t_ns;
+      saturate_q <= late_q[S_FHOME+3].paced
+          && (wait_over_q || placed[PLACE_W-1] || deadline_sum[T_W]);
     end
   end
 
@@ -554,7 +598,8 @@ module cs_pacer
     late17 = late_q[S_DHOME];
     late17.frow.last_deadline = deadline_old;
     if (late17.paced) begin
-      if (deadline_old > late17.deadline) late17.deadline = deadline_old;
+      if (saturate_q) late17.deadline = TIME_MAX;
+      else if (deadline_old > late17.deadline) late17.deadline = deadline_old;
       late17.frow.last_deadline = late17.deadline;
     end
   end

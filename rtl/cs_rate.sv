@@ -57,11 +57,13 @@ module cs_rate
     return match & (~match + 1'b1);
   endfunction
 
+  // min(max(rate, low), high), with both compares made on the rate itself.
+  // Crossed bounds give high, as the nested form does.
   function automatic logic [RATE_INT_W-1:0] clamp_rate(
       logic [RATE_INT_W-1:0] rate, logic [RATE_INT_W-1:0] low, logic [RATE_INT_W-1:0] high);
-    logic [RATE_INT_W-1:0] raised;
-    raised = (rate < low) ? low : rate;
-    return (raised > high) ? high : raised;
+    if (rate < low) return (low > high) ? high : low;
+    if (rate > high) return high;
+    return rate;
   endfunction
 
   // decode(cap8) / 32, clamped to the derived-floor range
@@ -78,8 +80,8 @@ module cs_rate
     logic [DECODE_W-CAP_SHIFT-1:0] target;
     decoded = DECODE_W'(CAP_MANT[code[1:0]]) << code[CAP_W-1:2];
     target  = decoded[DECODE_W-1:CAP_SHIFT];
-    if (target < (DECODE_W - CAP_SHIFT)'(low)) target = (DECODE_W - CAP_SHIFT)'(low);
-    if (target > (DECODE_W - CAP_SHIFT)'(high)) target = (DECODE_W - CAP_SHIFT)'(high);
+    if (target < (DECODE_W - CAP_SHIFT)'(low)) return (low > high) ? high : low;
+    if (target > (DECODE_W - CAP_SHIFT)'(high)) return high;
     return RATE_INT_W'(target);
   endfunction
 

@@ -2,7 +2,8 @@
 // Stage 5 and the first half of the loop work out everything that does not
 // depend on the rate: elapsed seconds, the growth factor, the cut of each
 // candidate congestion level and the additive terms. The rate enters at
-// stage 6 and r' leaves stage 9, so the loop closes in four cycles.
+// stage 6 and r' leaves stage 9, so the loop closes in four cycles. Products
+// of the rate stay in carry-save form until the one sum of stage 8.
 module cs_rate_step
   import cs_pkg::*;
 (
@@ -43,7 +44,6 @@ module cs_rate_step
 );
 
   // Formats
-  localparam int unsigned DIGIT_W = 16;
   localparam int unsigned AGE_W = 40;  // ages and dt clipped to 2^40 - 1 ns
   localparam int unsigned IDLE_W = $bits(params_i.idle_cap);
   localparam int unsigned INV_W = $bits(derived_i.inv_ss);
@@ -59,6 +59,8 @@ module cs_rate_step
   localparam int unsigned DERIV_SHIFT = 22;  // derivative gain 1/4 of M
   localparam int unsigned PROP_SHIFT = 8;  // 12.32 s to Q24
   localparam int unsigned FULL_W = 16;  // M = 2^m_shift
+  localparam int unsigned PROP_W = FULL_W + SECS_W;
+  localparam int unsigned PROP_POINT = PROP_SHIFT + FULL_W - 1;  // with M aligned to 2^15
   localparam int unsigned RATE_INT_SHIFT = RATE_FRAC_W;
   localparam int unsigned STALE_W = RATE_INT_W + AGE_W;
   localparam int unsigned CAP_STALE_SHIFT = 4;  // capacity horizon is 16 feedback horizons
@@ -69,9 +71,28 @@ module cs_rate_step
   localparam int unsigned WASH_W = WIDE_W + 3;
   localparam int unsigned SHIFT_W = 5;
 
+  // Carry-save products
+  localparam int unsigned SAVE_W = 90;
+  localparam int unsigned SAVE_ROWS = 48;
+  localparam int unsigned SAVE_LEVELS = 9;  // 3:2 levels that take 48 rows to 2
+  localparam int unsigned GROWTH_FULL_W = IDLE_W + INV_W;
+  localparam int unsigned SLOPE_FULL_W = RATE_W + SECS_IDLE_W;
+  localparam int unsigned DEFAULT_FULL_W = RATE_INT_W + SECS_IDLE_W;
+  localparam int unsigned INCREASE_W = RATE_W + GROWTH_W;
+  localparam int unsigned CUT_FULL_W = RATE_W + CUT_W;
+
   localparam logic [INV_NS_W-1:0] NS_TO_SECS = INV_NS_W'(INV_NS);
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
+  localparam logic [SECS_W-1:0] SECS_MAX = SECS_W'((72'(AGE_MAX) * 72'(NS_TO_SECS)) >> SECS_SHIFT);
   localparam logic [CUT_W-1:0] HALF = CUT_W'(1) << (UNIT_SHIFT - 1);
+
+  typedef logic [SAVE_W-1:0] save_row_t;
+
+  // A sum held as two rows, so that no carry runs through it yet
+  typedef struct packed {
+    save_row_t carry_row;
+    save_row_t sum_row;
+  } save_t;
 
   function automatic logic [AGE_W-1:0] clip_age(logic [T_W-1:0] t_now, logic [T_W-1:0] t_then);
     logic [T_W-1:0] age;
@@ -79,42 +100,113 @@ module cs_rate_step
     return (age[T_W-1:AGE_W] != '0) ? AGE_MAX : age[AGE_W-1:0];
   endfunction
 
+  // Sum of the first count rows in carry-save form, by levels of 3:2
+  // compressors. The rows are nonnegative, so no row of any level exceeds
+  // the total, and both rows of the result fit wherever the total fits.
+  function automatic save_t carry_save(save_row_t [SAVE_ROWS-1:0] rows, int unsigned count);
+    save_row_t [SAVE_ROWS-1:0] level;
+    save_row_t first;
+    save_row_t second;
+    save_row_t third;
+    int unsigned left;
+    int unsigned kept;
+    level = rows;
+    left  = count;
+    for (int step = 0; step < SAVE_LEVELS; step++) begin
+      if (left > 2) begin
+        kept = 0;
+        for (int unsigned group = 0; group < SAVE_ROWS / 3; group++) begin
+          if (3 * group + 3 <= left) begin
+            first = level[3*group];
+            second = level[3*group+1];
+            third = level[3*group+2];
+            level[kept] = first ^ second ^ third;
+            level[kept+1] = ((first & second) | (first & third) | (second & third)) << 1;
+            kept += 2;
+          end
+        end
+        for (int unsigned row = 0; row < SAVE_ROWS; row++) begin
+          if (row >= left - left % 3 && row < left) begin
+            level[kept] = level[row];
+            kept += 1;
+          end
+        end
+        left = kept;
+      end
+    end
+    return '{carry_row: level[1], sum_row: level[0]};
+  endfunction
+
+  // Rows of a times b, one for each of the low count bits of b
+  function automatic save_row_t [SAVE_ROWS-1:0] product_rows(save_row_t a, logic [SAVE_ROWS-1:0] b,
+                                                             int unsigned count);
+    save_row_t [SAVE_ROWS-1:0] rows;
+    rows = '0;
+    for (int unsigned row = 0; row < SAVE_ROWS; row++) begin
+      if (row < count) rows[row] = (a << row) & {SAVE_W{b[row]}};
+    end
+    return rows;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Stage 5
   // ---------------------------------------------------------------------------
 
-  logic [ AGE_W-1:0] dt_clip;
-  logic [IDLE_W-1:0] dt_capped;
-  logic [ INV_W-1:0] growth_inverse;
-  logic [FULL_W-1:0] full_scale;
-  logic [ ECE_W-1:0] m_ece;
-  logic [ ECE_W-1:0] m_loc;
+  logic  [     IDLE_W-1:0] dt_capped;
+  logic  [      INV_W-1:0] growth_inverse;
+  logic  [     FULL_W-1:0] full_scale;
+  logic  [      ECE_W-1:0] m_ece;
+  logic  [      ECE_W-1:0] m_loc;
+  logic  [     FULL_W-1:0] align_shift;
+  logic  [     SECS_W-1:0] secs_short;
+  logic  [SECS_IDLE_W-1:0] secs_capped;
+  logic  [SECS_IDLE_W-1:0] secs_idle;
+  save_t                   growth_save;
 
-  assign dt_clip = (dt_i[T_W-1:AGE_W] != '0) ? AGE_MAX : dt_i[AGE_W-1:0];
+  // min(m, M) << (15 - m_shift), which is at most 2^15. The proportional
+  // product then has its binary point at a fixed bit for every M.
+  function automatic logic [FULL_W-1:0] aligned_mark(logic [ECE_W-1:0] m, logic [FULL_W-1:0] full,
+                                                     logic [FULL_W-1:0] shift);
+    logic [FULL_W-1:0] mark;
+    mark = (FULL_W'(m) > full) ? full : FULL_W'(m);
+    return mark << shift;
+  endfunction
+
+  // The clips select after the constant products, which then start at dt.
+  assign secs_short = SECS_W'((72'(dt_i[AGE_W-1:0]) * 72'(NS_TO_SECS)) >> SECS_SHIFT);
+  assign secs_capped = SECS_IDLE_W'((64'(dt_i[IDLE_W-1:0]) * 64'(NS_TO_SECS)) >> SECS_SHIFT);
+  assign secs_idle = SECS_IDLE_W'((64'(params_i.idle_cap) * 64'(NS_TO_SECS)) >> SECS_SHIFT);
+
   assign dt_capped = idle_i ? params_i.idle_cap : dt_i[IDLE_W-1:0];
   assign growth_inverse = sig_i.ss_done ? derived_i.inv_probe : derived_i.inv_ss;
   assign full_scale = FULL_W'(1) << params_i.m_shift;
   assign m_ece = sig_i.tx_ece;
   assign m_loc = ECE_W'(sig_i.tx_loc) << 5;
+  assign align_shift = FULL_W'(FULL_W - 1) - FULL_W'(params_i.m_shift);
 
-  logic                                       s6_valid;
-  logic [     SECS_W-1:0]                     s6_secs_dt;
-  logic [SECS_IDLE_W-1:0]                     s6_secs_dtc;
-  logic [            1:0][IDLE_W+DIGIT_W-1:0] s6_growth_rows;
-  logic [      AGE_W-1:0]                     s6_age_fb;
-  logic [      AGE_W-1:0]                     s6_age_loc;
-  logic [      AGE_W-1:0]                     s6_age_cap;
-  logic [      ECE_W-1:0]                     s6_m_ece;
-  logic [      ECE_W-1:0]                     s6_m_loc;
-  logic [      ECE_W-1:0]                     s6_mark_ece;
-  logic [      ECE_W-1:0]                     s6_mark_loc;
-  logic [        T_W-1:0]                     s6_t;
-  logic [          T_W:0]                     s6_bucket_reach;
-  logic [     RATE_W-1:0]                     s6_slope;
-  logic [     RATE_W-1:0]                     s6_r_min;
-  logic                                       s6_idle;
-  logic                                       s6_slow_start;
-  logic                                       s6_no_capacity;
+  assign growth_save = carry_save(
+      product_rows(SAVE_W'(dt_capped), SAVE_ROWS'(growth_inverse), INV_W), INV_W
+  );
+
+  logic                     s6_valid;
+  logic [       SECS_W-1:0] s6_secs_dt;
+  logic [  SECS_IDLE_W-1:0] s6_secs_dtc;
+  logic [GROWTH_FULL_W-1:0] s6_growth_sum;
+  logic [GROWTH_FULL_W-1:0] s6_growth_carry;
+  logic [        AGE_W-1:0] s6_age_fb;
+  logic [        AGE_W-1:0] s6_age_loc;
+  logic [        AGE_W-1:0] s6_age_cap;
+  logic [        ECE_W-1:0] s6_m_ece;
+  logic [        ECE_W-1:0] s6_m_loc;
+  logic [       FULL_W-1:0] s6_mark_ece;
+  logic [       FULL_W-1:0] s6_mark_loc;
+  logic [          T_W-1:0] s6_t;
+  logic [            T_W:0] s6_bucket_reach;
+  logic [       RATE_W-1:0] s6_slope;
+  logic [       RATE_W-1:0] s6_r_min;
+  logic                     s6_idle;
+  logic                     s6_slow_start;
+  logic                     s6_no_capacity;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -126,19 +218,17 @@ module cs_rate_step
 
   always_ff @(posedge clk_i) begin
     if (step_i) begin
-      s6_secs_dt  <= SECS_W'((72'(dt_clip) * 72'(NS_TO_SECS)) >> SECS_SHIFT);
-      s6_secs_dtc <= SECS_IDLE_W'((64'(dt_capped) * 64'(NS_TO_SECS)) >> SECS_SHIFT);
-      for (int digit = 0; digit < 2; digit++) begin
-        s6_growth_rows[digit] <= (IDLE_W + DIGIT_W)'(dt_capped)
-            * (IDLE_W + DIGIT_W)'(growth_inverse[DIGIT_W*digit+:DIGIT_W]);
-      end
+      s6_secs_dt <= (dt_i[T_W-1:AGE_W] != '0) ? SECS_MAX : secs_short;
+      s6_secs_dtc <= idle_i ? secs_idle : secs_capped;
+      s6_growth_sum <= growth_save.sum_row[GROWTH_FULL_W-1:0];
+      s6_growth_carry <= growth_save.carry_row[GROWTH_FULL_W-1:0];
       s6_age_fb <= clip_age(t_i, t_fb_i);
       s6_age_loc <= clip_age(t_i, t_loc_i);
       s6_age_cap <= clip_age(t_i, t_cap_i);
       s6_m_ece <= m_ece;
       s6_m_loc <= m_loc;
-      s6_mark_ece <= (FULL_W'(m_ece) > full_scale) ? ECE_W'(full_scale) : m_ece;
-      s6_mark_loc <= (FULL_W'(m_loc) > full_scale) ? ECE_W'(full_scale) : m_loc;
+      s6_mark_ece <= aligned_mark(m_ece, full_scale, align_shift);
+      s6_mark_loc <= aligned_mark(m_loc, full_scale, align_shift);
       s6_t <= t_i;
       s6_bucket_reach <= {1'b0, t_i} - (T_W + 1)'(params_i.bucket);
       s6_slope <= (r_min_i > (RATE_W'(params_i.a_def) << RATE_FRAC_W)) ? r_min_i
@@ -156,23 +246,29 @@ module cs_rate_step
 
   // The low bits of the growth product fall below the Q24 grid.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [IDLE_W+INV_W-1:0] growth_full;
+  logic [GROWTH_FULL_W-1:0] growth_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [IDLE_W+INV_W-GROWTH_SHIFT-1:0] growth_scaled;
+  logic [GROWTH_FULL_W-GROWTH_SHIFT-1:0] growth_scaled;
   logic [GROWTH_W-1:0] growth;
-  logic [ECE_W+SECS_W-1:0] prop_ece_full;
-  logic [ECE_W+SECS_W-1:0] prop_loc_full;
-  logic [ECE_W+SECS_W-1:0] prop_ece_scaled;
-  logic [ECE_W+SECS_W-1:0] prop_loc_scaled;
-  logic [SHIFT_W-1:0] prop_shift;
+  // The bits below the binary point are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PROP_W-1:0] prop_ece_full;
+  logic [PROP_W-1:0] prop_loc_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [CUT_W-1:0] prop_ece;
   logic [CUT_W-1:0] prop_loc;
+  logic [SHIFT_W-1:0] deriv_shift;
   logic [ECE_W-1:0] rise_ece;
   logic [ECE_W-1:0] rise_loc;
   logic [RATE_INT_W-1:0] r_int;
   logic [AGE_W-1:0] fb_floor;
   logic [AGE_W-1:0] cap_floor;
   logic bucket_due;
+  save_t fb_age_save;
+  save_t loc_age_save;
+  save_t cap_age_save;
+  save_t slope_save;
+  save_t default_save;
 
   function automatic logic [ECE_W-1:0] rise(logic [ECE_W-1:0] m, logic [ECE_W-1:0] m_prev,
                                             logic [FULL_W-1:0] full);
@@ -182,24 +278,32 @@ module cs_rate_step
   endfunction
 
   // Proportional cut, clamped to a halving
-  function automatic logic [CUT_W-1:0] clamp_half(logic [ECE_W+SECS_W-1:0] cut);
-    return (cut > (ECE_W + SECS_W)'(HALF)) ? HALF : cut[CUT_W-1:0];
+  function automatic logic [CUT_W-1:0] clamp_half(logic [PROP_W-PROP_POINT-1:0] cut);
+    return (cut > (PROP_W - PROP_POINT)'(HALF)) ? HALF : cut[CUT_W-1:0];
   endfunction
 
-  assign growth_full = (IDLE_W + INV_W)'(s6_growth_rows[0])
-      + ((IDLE_W + INV_W)'(s6_growth_rows[1]) << DIGIT_W);
-  assign growth_scaled = growth_full[IDLE_W+INV_W-1:GROWTH_SHIFT];
-  assign growth = (growth_scaled[IDLE_W+INV_W-GROWTH_SHIFT-1:GROWTH_W] != '0) ? '1
+  // rise <= M, so the derivative cut rise << (22 - m_shift) is at most 2^22
+  function automatic logic [CUT_W-1:0] deriv(logic [ECE_W-1:0] rise_value,
+                                             logic [SHIFT_W-1:0] shift);
+    return CUT_W'((DERIV_W + FULL_W)'(rise_value) << shift);
+  endfunction
+
+  // Rate times age, for the staleness tests
+  function automatic save_t age_save(logic [RATE_INT_W-1:0] rate, logic [AGE_W-1:0] age);
+    return carry_save(product_rows(SAVE_W'(rate), SAVE_ROWS'(age), AGE_W), AGE_W);
+  endfunction
+
+  assign growth_full = s6_growth_sum + s6_growth_carry;
+  assign growth_scaled = growth_full[GROWTH_FULL_W-1:GROWTH_SHIFT];
+  assign growth = (growth_scaled[GROWTH_FULL_W-GROWTH_SHIFT-1:GROWTH_W] != '0) ? '1
       : growth_scaled[GROWTH_W-1:0];
 
-  assign prop_ece_full = (ECE_W + SECS_W)'(s6_mark_ece) * (ECE_W + SECS_W)'(s6_secs_dt);
-  assign prop_loc_full = (ECE_W + SECS_W)'(s6_mark_loc) * (ECE_W + SECS_W)'(s6_secs_dt);
-  assign prop_shift = SHIFT_W'(PROP_SHIFT) + SHIFT_W'(params_i.m_shift);
-  assign prop_ece_scaled = prop_ece_full >> prop_shift;
-  assign prop_loc_scaled = prop_loc_full >> prop_shift;
-  assign prop_ece = clamp_half(prop_ece_scaled);
-  assign prop_loc = clamp_half(prop_loc_scaled);
+  assign prop_ece_full = PROP_W'(s6_mark_ece) * PROP_W'(s6_secs_dt);
+  assign prop_loc_full = PROP_W'(s6_mark_loc) * PROP_W'(s6_secs_dt);
+  assign prop_ece = clamp_half(prop_ece_full[PROP_W-1:PROP_POINT]);
+  assign prop_loc = clamp_half(prop_loc_full[PROP_W-1:PROP_POINT]);
 
+  assign deriv_shift = SHIFT_W'(DERIV_SHIFT) - SHIFT_W'(params_i.m_shift);
   assign rise_ece = rise(s6_m_ece, m_prev_i, full_scale);
   assign rise_loc = rise(s6_m_loc, m_prev_i, full_scale);
 
@@ -211,42 +315,46 @@ module cs_rate_step
   assign bucket_due = (params_i.bucket == '0)
       || (!s6_bucket_reach[T_W] && s6_bucket_reach[T_W-1:0] >= t_bkt_i);
 
-  // Rate times age, one row per 16-bit digit of the age
-  function automatic logic [2:0][RATE_INT_W+DIGIT_W-1:0] age_rows(logic [RATE_INT_W-1:0] rate,
-                                                                  logic [AGE_W-1:0] age);
-    logic [2:0][RATE_INT_W+DIGIT_W-1:0] rows;
-    for (int digit = 0; digit < 3; digit++) begin
-      rows[digit] = (RATE_INT_W + DIGIT_W)'(rate)
-          * (RATE_INT_W + DIGIT_W)'(DIGIT_W'(age >> (DIGIT_W * digit)));
-    end
-    return rows;
-  endfunction
+  assign fb_age_save = age_save(r_int, s6_age_fb);
+  assign loc_age_save = age_save(r_int, s6_age_loc);
+  assign cap_age_save = age_save(r_int, s6_age_cap);
+  assign slope_save = carry_save(
+      product_rows(SAVE_W'(s6_slope), SAVE_ROWS'(s6_secs_dtc), SECS_IDLE_W), SECS_IDLE_W
+  );
+  assign default_save = carry_save(
+      product_rows(SAVE_W'(params_i.a_def), SAVE_ROWS'(s6_secs_dtc), SECS_IDLE_W), SECS_IDLE_W
+  );
 
-  logic                                        s7_valid;
-  logic [  RATE_W-1:0]                         s7_r_in;
-  logic [  RATE_W-1:0]                         s7_r_bkt;
-  logic [     T_W-1:0]                         s7_t_bkt;
-  logic [     T_W-1:0]                         s7_t;
-  logic [         2:0][RATE_INT_W+DIGIT_W-1:0] s7_fb_rows;
-  logic [         2:0][RATE_INT_W+DIGIT_W-1:0] s7_loc_rows;
-  logic [         2:0][RATE_INT_W+DIGIT_W-1:0] s7_cap_rows;
-  logic                                        s7_fb_old;
-  logic                                        s7_loc_old;
-  logic                                        s7_cap_old;
-  logic [         2:0][    RATE_W+DIGIT_W-1:0] s7_slope_rows;
-  logic [         2:0][RATE_INT_W+DIGIT_W-1:0] s7_default_rows;
-  logic [GROWTH_W-1:0]                         s7_growth;
-  logic [   CUT_W-1:0]                         s7_prop_ece;
-  logic [   CUT_W-1:0]                         s7_prop_loc;
-  logic [   ECE_W-1:0]                         s7_rise_ece;
-  logic [   ECE_W-1:0]                         s7_rise_loc;
-  logic [   ECE_W-1:0]                         s7_m_ece;
-  logic [   ECE_W-1:0]                         s7_m_loc;
-  logic [  RATE_W-1:0]                         s7_r_min;
-  logic                                        s7_bucket_due;
-  logic                                        s7_idle;
-  logic                                        s7_slow_start;
-  logic                                        s7_no_capacity;
+  logic                      s7_valid;
+  logic [        RATE_W-1:0] s7_r_in;
+  logic [        RATE_W-1:0] s7_r_bkt;
+  logic [           T_W-1:0] s7_t_bkt;
+  logic [           T_W-1:0] s7_t;
+  logic [       STALE_W-1:0] s7_fb_sum;
+  logic [       STALE_W-1:0] s7_fb_carry;
+  logic [       STALE_W-1:0] s7_loc_sum;
+  logic [       STALE_W-1:0] s7_loc_carry;
+  logic [       STALE_W-1:0] s7_cap_sum;
+  logic [       STALE_W-1:0] s7_cap_carry;
+  logic                      s7_fb_old;
+  logic                      s7_loc_old;
+  logic                      s7_cap_old;
+  logic [  SLOPE_FULL_W-1:0] s7_slope_sum;
+  logic [  SLOPE_FULL_W-1:0] s7_slope_carry;
+  logic [DEFAULT_FULL_W-1:0] s7_default_sum;
+  logic [DEFAULT_FULL_W-1:0] s7_default_carry;
+  logic [      GROWTH_W-1:0] s7_growth;
+  logic [         CUT_W-1:0] s7_prop_ece;
+  logic [         CUT_W-1:0] s7_prop_loc;
+  logic [         CUT_W-1:0] s7_deriv_ece;
+  logic [         CUT_W-1:0] s7_deriv_loc;
+  logic [         ECE_W-1:0] s7_m_ece;
+  logic [         ECE_W-1:0] s7_m_loc;
+  logic [        RATE_W-1:0] s7_r_min;
+  logic                      s7_bucket_due;
+  logic                      s7_idle;
+  logic                      s7_slow_start;
+  logic                      s7_no_capacity;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -262,23 +370,24 @@ module cs_rate_step
       s7_r_bkt <= r_bkt_i;
       s7_t_bkt <= t_bkt_i;
       s7_t <= s6_t;
-      s7_fb_rows <= age_rows(r_int, s6_age_fb);
-      s7_loc_rows <= age_rows(r_int, s6_age_loc);
-      s7_cap_rows <= age_rows(r_int, s6_age_cap);
+      s7_fb_sum <= fb_age_save.sum_row[STALE_W-1:0];
+      s7_fb_carry <= fb_age_save.carry_row[STALE_W-1:0];
+      s7_loc_sum <= loc_age_save.sum_row[STALE_W-1:0];
+      s7_loc_carry <= loc_age_save.carry_row[STALE_W-1:0];
+      s7_cap_sum <= cap_age_save.sum_row[STALE_W-1:0];
+      s7_cap_carry <= cap_age_save.carry_row[STALE_W-1:0];
       s7_fb_old <= s6_age_fb > fb_floor;
       s7_loc_old <= s6_age_loc > fb_floor;
       s7_cap_old <= s6_age_cap > cap_floor;
-      for (int digit = 0; digit < 3; digit++) begin
-        s7_slope_rows[digit] <= (RATE_W + DIGIT_W)'(s6_slope)
-            * (RATE_W + DIGIT_W)'(DIGIT_W'(s6_secs_dtc >> (DIGIT_W * digit)));
-        s7_default_rows[digit] <= (RATE_INT_W + DIGIT_W)'(params_i.a_def)
-            * (RATE_INT_W + DIGIT_W)'(DIGIT_W'(s6_secs_dtc >> (DIGIT_W * digit)));
-      end
+      s7_slope_sum <= slope_save.sum_row[SLOPE_FULL_W-1:0];
+      s7_slope_carry <= slope_save.carry_row[SLOPE_FULL_W-1:0];
+      s7_default_sum <= default_save.sum_row[DEFAULT_FULL_W-1:0];
+      s7_default_carry <= default_save.carry_row[DEFAULT_FULL_W-1:0];
       s7_growth <= growth;
       s7_prop_ece <= prop_ece;
       s7_prop_loc <= prop_loc;
-      s7_rise_ece <= rise_ece;
-      s7_rise_loc <= rise_loc;
+      s7_deriv_ece <= deriv(rise_ece, deriv_shift);
+      s7_deriv_loc <= deriv(rise_loc, deriv_shift);
       s7_m_ece <= s6_m_ece;
       s7_m_loc <= s6_m_loc;
       s7_r_min <= s6_r_min;
@@ -290,19 +399,31 @@ module cs_rate_step
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 7: staleness and the rate products
+  // Stage 7: staleness, selection and the rate products
   // ---------------------------------------------------------------------------
 
-  // The compare is folded into the sum of the rows. The carry out of
+  // The compare is folded into the sum of the two rows. The carry out of
   // product + ~K is set exactly when product > K, so one adder does both.
-  function automatic logic beyond(logic [2:0][RATE_INT_W+DIGIT_W-1:0] rows,
+  function automatic logic beyond(logic [STALE_W-1:0] sum, logic [STALE_W-1:0] carry,
                                   logic [STALE_W-1:0] limit);
     logic [STALE_W-1:0] complement;
     logic [  STALE_W:0] test;
     complement = ~limit;
-    test = (STALE_W + 1)'(rows[0]) + ((STALE_W + 1)'(rows[1]) << DIGIT_W)
-        + ((STALE_W + 1)'(rows[2]) << (2 * DIGIT_W)) + (STALE_W + 1)'(complement);
+    test = (STALE_W + 1)'(sum) + (STALE_W + 1)'(carry) + (STALE_W + 1)'(complement);
     return test[STALE_W];
+  endfunction
+
+  // Rate times the whole cut of one level, proportional and derivative
+  function automatic save_t cut_save(logic [RATE_W-1:0] rate, logic [CUT_W-1:0] prop,
+                                     logic [CUT_W-1:0] deriv_value);
+    save_row_t [SAVE_ROWS-1:0] rows;
+    save_row_t [SAVE_ROWS-1:0] deriv_rows;
+    rows = product_rows(SAVE_W'(rate), SAVE_ROWS'(prop), CUT_W);
+    deriv_rows = product_rows(SAVE_W'(rate), SAVE_ROWS'(deriv_value), DERIV_W);
+    for (int unsigned row = 0; row < DERIV_W; row++) begin
+      rows[CUT_W+row] = deriv_rows[row];
+    end
+    return carry_save(rows, CUT_W + DERIV_W);
   endfunction
 
   logic [STALE_W-1:0] fb_limit;
@@ -310,77 +431,79 @@ module cs_rate_step
   logic fb_stale;
   logic loc_stale;
   logic cap_stale;
-  logic [RATE_W+INV_W+DIGIT_W-1:0] slope_sum;
-  logic [RATE_INT_W+INV_W+DIGIT_W-1:0] default_sum;
+  logic use_ece;
+  logic use_loc;
+  logic defaults;
+  logic ece_half;
+  logic loc_half;
+  // The products are below 2^89 and 2^73, and the shifts drop their low bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SLOPE_FULL_W-1:0] slope_full;
+  logic [DEFAULT_FULL_W-1:0] default_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ADD_W-1:0] add_fresh;
   logic [ADD_W-1:0] add_default;
-  logic [CUT_W-1:0] deriv_ece;
-  logic [CUT_W-1:0] deriv_loc;
-  logic [SHIFT_W-1:0] deriv_shift;
+  save_t increase_save;
+  save_t ece_cut;
+  save_t loc_cut;
+  save_t halving;
+  save_t cut;
 
   assign fb_limit = STALE_W'(derived_i.k_stale);
   assign cap_limit = STALE_W'(derived_i.k_stale) << CAP_STALE_SHIFT;
-  assign fb_stale = s7_fb_old && beyond(s7_fb_rows, fb_limit);
-  assign loc_stale = s7_loc_old && beyond(s7_loc_rows, fb_limit);
-  assign cap_stale = s7_cap_old && beyond(s7_cap_rows, cap_limit);
+  assign fb_stale = s7_fb_old && beyond(s7_fb_sum, s7_fb_carry, fb_limit);
+  assign loc_stale = s7_loc_old && beyond(s7_loc_sum, s7_loc_carry, fb_limit);
+  assign cap_stale = s7_cap_old && beyond(s7_cap_sum, s7_cap_carry, cap_limit);
 
-  assign slope_sum = (RATE_W + INV_W + DIGIT_W)'(s7_slope_rows[0])
-      + ((RATE_W + INV_W + DIGIT_W)'(s7_slope_rows[1]) << DIGIT_W)
-      + ((RATE_W + INV_W + DIGIT_W)'(s7_slope_rows[2]) << (2 * DIGIT_W));
-  assign default_sum = (RATE_INT_W + INV_W + DIGIT_W)'(s7_default_rows[0])
-      + ((RATE_INT_W + INV_W + DIGIT_W)'(s7_default_rows[1]) << DIGIT_W)
-      + ((RATE_INT_W + INV_W + DIGIT_W)'(s7_default_rows[2]) << (2 * DIGIT_W));
-  assign add_fresh = ADD_W'(slope_sum >> SLOPE_SHIFT);
-  assign add_default = ADD_W'(default_sum >> (SLOPE_SHIFT - RATE_FRAC_W));
+  assign use_ece = (s7_m_ece != '0) && !fb_stale;
+  assign use_loc = ((s7_m_ece == '0) || fb_stale) && (s7_m_loc != '0) && !loc_stale;
+  assign defaults = cap_stale || s7_no_capacity;
+  assign ece_half = (s7_deriv_ece + s7_prop_ece) >= HALF;
+  assign loc_half = (s7_deriv_loc + s7_prop_loc) >= HALF;
 
-  // rise <= M, so the derivative cut is at most 2^22 and fits its field
-  assign deriv_shift = SHIFT_W'(DERIV_SHIFT) - SHIFT_W'(params_i.m_shift);
-  assign deriv_ece = CUT_W'((DERIV_W + FULL_W)'(s7_rise_ece) << deriv_shift);
-  assign deriv_loc = CUT_W'((DERIV_W + FULL_W)'(s7_rise_loc) << deriv_shift);
+  assign slope_full = s7_slope_sum + s7_slope_carry;
+  assign default_full = s7_default_sum + s7_default_carry;
+  assign add_fresh = ADD_W'(slope_full >> SLOPE_SHIFT);
+  assign add_default = ADD_W'(default_full >> (SLOPE_SHIFT - RATE_FRAC_W));
 
-  localparam int unsigned ROW_W = RATE_W + DIGIT_W;
-  localparam int unsigned DERIV_ROW_W = RATE_W + DERIV_W - 1;
+  // r_in times p and times the cut of each nonzero level, in carry-save form
+  assign increase_save = carry_save(
+      product_rows(SAVE_W'(s7_r_in), SAVE_ROWS'(s7_growth), GROWTH_W), GROWTH_W
+  );
+  assign ece_cut = cut_save(s7_r_in, s7_prop_ece, s7_deriv_ece);
+  assign loc_cut = cut_save(s7_r_in, s7_prop_loc, s7_deriv_loc);
 
-  function automatic logic [1:0][ROW_W-1:0] rate_rows(logic [RATE_W-1:0] rate,
-                                                      logic [2*DIGIT_W-1:0] factor);
-    logic [1:0][ROW_W-1:0] rows;
-    rows[0] = ROW_W'(rate) * ROW_W'(factor[0+:DIGIT_W]);
-    rows[1] = ROW_W'(rate) * ROW_W'(factor[DIGIT_W+:DIGIT_W]);
-    return rows;
-  endfunction
+  // The cut of the chosen level, r_in << 23 when it is clamped to a halving
+  always_comb begin
+    halving = '{carry_row: '0, sum_row: SAVE_W'(s7_r_in) << (UNIT_SHIFT - 1)};
+    cut = '0;
+    if (!s7_slow_start && use_ece) begin
+      cut = ece_half ? halving : ece_cut;
+    end else if (!s7_slow_start && use_loc) begin
+      cut = loc_half ? halving : loc_cut;
+    end
+  end
 
-  // Rate times the derivative cut, formed as rate * rise and shifted by
-  // 22 - m_shift. The result stays below 2^76 because rise <= M.
-  function automatic logic [DERIV_ROW_W-1:0] rate_rise(
-      logic [RATE_W-1:0] rate, logic [ECE_W-1:0] rise_value, logic [SHIFT_W-1:0] shift);
-    logic [RATE_W+ECE_W-1:0] product;
-    product = (RATE_W + ECE_W)'(rate) * (RATE_W + ECE_W)'(rise_value);
-    return DERIV_ROW_W'((RATE_W + DERIV_W + ECE_W)'(product) << shift);
-  endfunction
-
-  logic                              s8_valid;
-  logic [     RATE_W-1:0]            s8_r_in;
-  logic [     RATE_W-1:0]            s8_r_bkt;
-  logic [        T_W-1:0]            s8_t_bkt;
-  logic [        T_W-1:0]            s8_t;
-  logic [            1:0][ROW_W-1:0] s8_growth_rows;
-  logic [            1:0][ROW_W-1:0] s8_ece_rows;
-  logic [            1:0][ROW_W-1:0] s8_loc_rows;
-  logic [DERIV_ROW_W-1:0]            s8_ece_deriv;
-  logic [DERIV_ROW_W-1:0]            s8_loc_deriv;
-  logic                              s8_ece_half;
-  logic                              s8_loc_half;
-  logic                              s8_use_ece;
-  logic                              s8_use_loc;
-  logic                              s8_defaults;
-  logic [      ADD_W-1:0]            s8_add_fresh;
-  logic [      ADD_W-1:0]            s8_add_default;
-  logic [      ECE_W-1:0]            s8_m_ece;
-  logic [      ECE_W-1:0]            s8_m_loc;
-  logic [     RATE_W-1:0]            s8_r_min;
-  logic                              s8_bucket_due;
-  logic                              s8_idle;
-  logic                              s8_slow_start;
+  logic                  s8_valid;
+  logic [    RATE_W-1:0] s8_r_in;
+  logic [    RATE_W-1:0] s8_r_bkt;
+  logic [       T_W-1:0] s8_t_bkt;
+  logic [       T_W-1:0] s8_t;
+  logic [INCREASE_W-1:0] s8_increase_sum;
+  logic [INCREASE_W-1:0] s8_increase_carry;
+  logic [CUT_FULL_W-1:0] s8_cut_sum;
+  logic [CUT_FULL_W-1:0] s8_cut_carry;
+  logic [     ADD_W-1:0] s8_add_fresh;
+  logic [     ADD_W-1:0] s8_add_default;
+  logic                  s8_use_ece;
+  logic                  s8_use_loc;
+  logic                  s8_defaults;
+  logic [     ECE_W-1:0] s8_m_ece;
+  logic [     ECE_W-1:0] s8_m_loc;
+  logic [    RATE_W-1:0] s8_r_min;
+  logic                  s8_bucket_due;
+  logic                  s8_idle;
+  logic                  s8_slow_start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -396,18 +519,15 @@ module cs_rate_step
       s8_r_bkt <= s7_r_bkt;
       s8_t_bkt <= s7_t_bkt;
       s8_t <= s7_t;
-      s8_growth_rows <= rate_rows(s7_r_in, s7_growth);
-      s8_ece_rows <= rate_rows(s7_r_in, (2 * DIGIT_W)'(s7_prop_ece));
-      s8_loc_rows <= rate_rows(s7_r_in, (2 * DIGIT_W)'(s7_prop_loc));
-      s8_ece_deriv <= rate_rise(s7_r_in, s7_rise_ece, deriv_shift);
-      s8_loc_deriv <= rate_rise(s7_r_in, s7_rise_loc, deriv_shift);
-      s8_ece_half <= (deriv_ece + s7_prop_ece) >= HALF;
-      s8_loc_half <= (deriv_loc + s7_prop_loc) >= HALF;
-      s8_use_ece <= (s7_m_ece != '0) && !fb_stale;
-      s8_use_loc <= ((s7_m_ece == '0) || fb_stale) && (s7_m_loc != '0) && !loc_stale;
-      s8_defaults <= cap_stale || s7_no_capacity;
+      s8_increase_sum <= increase_save.sum_row[INCREASE_W-1:0];
+      s8_increase_carry <= increase_save.carry_row[INCREASE_W-1:0];
+      s8_cut_sum <= cut.sum_row[CUT_FULL_W-1:0];
+      s8_cut_carry <= cut.carry_row[CUT_FULL_W-1:0];
       s8_add_fresh <= add_fresh;
       s8_add_default <= add_default;
+      s8_use_ece <= use_ece;
+      s8_use_loc <= use_loc;
+      s8_defaults <= defaults;
       s8_m_ece <= s7_m_ece;
       s8_m_loc <= s7_m_loc;
       s8_r_min <= s7_r_min;
@@ -421,9 +541,8 @@ module cs_rate_step
   // Stage 8: r1 = r_in * (1 + p - c) + add
   // ---------------------------------------------------------------------------
 
-  logic [PRODUCT_W-1:0] cut_row_low;
-  logic [PRODUCT_W-1:0] cut_row_high;
-  logic [PRODUCT_W-1:0] cut_row_deriv;
+  // The cut is subtracted as ~sum + ~carry + 2, and the 2 sits in the low
+  // bits of the add row, which are zero.
   logic [PRODUCT_W-1:0] add_row;
   // The fraction below the rate's LSB is dropped.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -433,35 +552,12 @@ module cs_rate_step
   logic [RATE_W-1:0] floor_rate;
   logic [RATE_W-1:0] ceiling_rate;
 
-  always_comb begin
-    cut_row_low   = '0;
-    cut_row_high  = '0;
-    cut_row_deriv = '0;
-    if (!s8_slow_start && s8_use_ece) begin
-      if (s8_ece_half) begin
-        cut_row_low = PRODUCT_W'(s8_r_in) << (UNIT_SHIFT - 1);
-      end else begin
-        cut_row_low   = PRODUCT_W'(s8_ece_rows[0]);
-        cut_row_high  = PRODUCT_W'(s8_ece_rows[1]) << DIGIT_W;
-        cut_row_deriv = PRODUCT_W'(s8_ece_deriv);
-      end
-    end else if (!s8_slow_start && s8_use_loc) begin
-      if (s8_loc_half) begin
-        cut_row_low = PRODUCT_W'(s8_r_in) << (UNIT_SHIFT - 1);
-      end else begin
-        cut_row_low   = PRODUCT_W'(s8_loc_rows[0]);
-        cut_row_high  = PRODUCT_W'(s8_loc_rows[1]) << DIGIT_W;
-        cut_row_deriv = PRODUCT_W'(s8_loc_deriv);
-      end
-    end
-  end
+  assign add_row = s8_slow_start ? PRODUCT_W'(2)
+      : (PRODUCT_W'(s8_defaults ? s8_add_default : s8_add_fresh) << UNIT_SHIFT) | PRODUCT_W'(2);
 
-  assign add_row = s8_slow_start ? '0
-      : PRODUCT_W'(s8_defaults ? s8_add_default : s8_add_fresh) << UNIT_SHIFT;
-
-  assign product = (PRODUCT_W'(s8_r_in) << UNIT_SHIFT) + PRODUCT_W'(s8_growth_rows[0])
-      + (PRODUCT_W'(s8_growth_rows[1]) << DIGIT_W) + add_row - cut_row_low - cut_row_high
-      - cut_row_deriv;
+  assign product = (PRODUCT_W'(s8_r_in) << UNIT_SHIFT) + PRODUCT_W'(s8_increase_sum)
+      + PRODUCT_W'(s8_increase_carry) + add_row + ~PRODUCT_W'(s8_cut_sum)
+      + ~PRODUCT_W'(s8_cut_carry);
 
   assign m_next = s8_use_ece ? s8_m_ece : (s8_use_loc ? s8_m_loc : '0);
   assign floor_rate = s8_defaults ? RATE_W'(params_i.r_min_def) << RATE_FRAC_W : s8_r_min;

@@ -1,8 +1,9 @@
 // Pipelined reciprocal, returned as a normalized mantissa and an exponent.
-// The operand is normalized to an OUT_W-bit mantissa whose top fraction bits
-// index a seed table good to about 9 bits. One Newton step on 16x16 products
-// gives the 16-bit result. The 24-bit variant runs a second Newton step whose
-// 24x16 product is composed of a 16x16 and an 8x16 partial product.
+// The operand is normalized to an OUT_W-bit mantissa, and in the next stage
+// its top fraction bits index a seed table good to about 9 bits. One Newton
+// step on 16x16 products gives the 16-bit result. The 24-bit variant runs a
+// second Newton step whose 24x16 product is composed of a 16x16 and an 8x16
+// partial product.
 module cs_recip #(
     parameter int unsigned IN_W  = 64,
     parameter int unsigned OUT_W = 16
@@ -30,6 +31,8 @@ module cs_recip #(
   localparam int unsigned SEED_W = 16;
   localparam int unsigned RESIDUE_W = 16;
   localparam int unsigned PRODUCT_W = 32;
+  localparam int unsigned BASE_W = 23;
+  localparam int unsigned REST_W = 7;
 
   `include "cs_recip_seed.svh"
 
@@ -52,6 +55,10 @@ module cs_recip #(
   logic [COUNT_W:0][ALIGN_W-1:0] shifted;
   logic [COUNT_W-1:0] leading_zeros;
   logic [OUT_W-1:0] mantissa;
+  // The narrow variant never reads the leading one.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [OUT_W-1:0] s1_mantissa_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [INDEX_W-1:0] index;
 
   assign shifted[COUNT_W] = ALIGN_W'(x_i) << (ALIGN_W - IN_W);
@@ -64,7 +71,6 @@ module cs_recip #(
   end
 
   assign mantissa = shifted[0][ALIGN_W-1-:OUT_W];
-  assign index = mantissa[OUT_W-2-:INDEX_W];
   assign zero = (x_i == '0);
   assign exponent = zero ? '0 : EXP_W'(IN_W - 1 - int'(leading_zeros));
 
@@ -95,16 +101,29 @@ module cs_recip #(
     end
   end
 
-  // Seed lookup
-  logic [ OUT_W-1:0] s1_mantissa_q;
-  logic [SEED_W-1:0] s1_seed_q;
-
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
       s1_mantissa_q <= mantissa;
-      s1_seed_q <= RECIP_SEED[index];
     end
   end
+
+  // Seed lookup from the registered mantissa. The product of the top 16
+  // mantissa bits and the seed is needed modulo 2^23 only, so we take the
+  // table's product for the start of the entry and add the 7 bits below the
+  // index times the seed. That leaves a 7x16 product behind the table.
+  logic [SEED_W-1:0] seed;
+  logic [BASE_W-1:0] seed_base;
+  logic [REST_W-1:0] rest;
+  // The narrow variant reads only the residue bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BASE_W-1:0] seed_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign index = s1_mantissa_q[OUT_W-2-:INDEX_W];
+  assign seed = RECIP_SEED[index];
+  assign seed_base = RECIP_BASE[index];
+  assign rest = s1_mantissa_q[OUT_W-INDEX_W-2-:REST_W];
+  assign seed_product = seed_base + BASE_W'(rest) * BASE_W'(seed);
 
   if (!WIDE) begin : g_narrow
     // Residue 2^31 - m * y0, bits 22 to 7
@@ -112,10 +131,8 @@ module cs_recip #(
     localparam int unsigned ROUND_BIT = 23;
     localparam int unsigned SUM_W = SEED_W + 1;
 
-    // The product bits above the kept ones are fixed by the ranges of the
-    // seed and the residue, and the bits below them are truncated.
+    // The correction bits below the rounding bit are truncated.
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [PRODUCT_W-1:0] seed_product;
     logic signed [PRODUCT_W-1:0] correction;
     /* verilator lint_on UNUSEDSIGNAL */
     logic signed [RESIDUE_W-1:0] s2_residue_q;
@@ -124,15 +141,12 @@ module cs_recip #(
     logic [SEED_W-1:0] s3_seed_q;
     logic [SUM_W-1:0] sum;
 
-    assign seed_product = PRODUCT_W'(s1_mantissa_q) * PRODUCT_W'(s1_seed_q);
-
-    // Only the residue bits are kept. The rest of the product is fixed by
-    // the seed range, and the inversion stands in for the negation because
-    // the missing 1 is far below the kept bits.
+    // Only the residue bits are kept. The inversion stands in for the
+    // negation because the missing 1 is far below the kept bits.
     always_ff @(posedge clk_i) begin
       if (stage_valid[1]) begin
         s2_residue_q <= ~seed_product[RESIDUE_LSB+:RESIDUE_W];
-        s2_seed_q <= s1_seed_q;
+        s2_seed_q <= seed;
       end
     end
 
@@ -168,12 +182,10 @@ module cs_recip #(
     localparam int unsigned ROUND_BIT = 20;
     localparam int unsigned SUM_W = OUT_W + 1;
 
-    logic [HIGH_W-1:0] high;
     logic [LOW_W-1:0] low;
     // The product bits above the kept ones are fixed by the ranges of the
     // seed, the estimate and the residues, and the bits below are truncated.
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [PRODUCT_W-1:0] high_product;
     logic signed [PRODUCT_W-1:0] correction;
     logic [PARTIAL_W-1:0] partial;
     logic signed [PRODUCT_W-1:0] correction2;
@@ -206,18 +218,17 @@ module cs_recip #(
 
     logic [SUM_W-1:0] sum;
 
-    // Seed products, split at bit 8 of the mantissa
-    assign high = s1_mantissa_q[OUT_W-1-:HIGH_W];
+    // Seed products, split at bit 8 of the mantissa. The product of the
+    // top 16 bits is the shared seed product.
     assign low = s1_mantissa_q[LOW_W-1:0];
-    assign high_product = PRODUCT_W'(high) * PRODUCT_W'(s1_seed_q);
-    assign low_product = (LOW_W + SEED_W)'(low) * (LOW_W + SEED_W)'(s1_seed_q);
+    assign low_product = (LOW_W + SEED_W)'(low) * (LOW_W + SEED_W)'(seed);
 
     always_ff @(posedge clk_i) begin
       if (stage_valid[1]) begin
-        s2_residue_q <= ~high_product[RESIDUE_LSB+:RESIDUE_W];
-        s2_high_product_q <= high_product[PARTIAL_W-LOW_W-1:0];
+        s2_residue_q <= ~seed_product[RESIDUE_LSB+:RESIDUE_W];
+        s2_high_product_q <= seed_product[PARTIAL_W-LOW_W-1:0];
         s2_low_product_q <= low_product;
-        s2_seed_q <= s1_seed_q;
+        s2_seed_q <= seed;
         s2_mantissa_q <= s1_mantissa_q;
       end
     end

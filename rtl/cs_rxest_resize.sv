@@ -34,6 +34,9 @@ module cs_rxest_resize
   localparam int unsigned NORM_W = 1 << NORM_STEPS;
   localparam int unsigned PRODUCT_W = 2 * HALF_W;
   localparam int unsigned SHIFT_W = 7;
+  localparam int unsigned BIT_W = 3;  // the shift is split into bytes and bits
+  localparam int unsigned BIT_N = 1 << BIT_W;
+  localparam int unsigned BYTE_N = 2 * PRODUCT_W / BIT_N;
   localparam int unsigned TARGET_WIN_W = WIN_W + 2;
   localparam int unsigned SUM_W = TARGET_WIN_W + 1;
   localparam int unsigned LIMIT_W = TARGET_WIN_W + 2;
@@ -147,18 +150,24 @@ module cs_rxest_resize
   logic [SHIFT_STAGE:LIMIT_STAGE+1][LIMIT_W-1:0] low_limit_q;
   logic [SHIFT_STAGE:LIMIT_STAGE+1][LIMIT_W-1:0] high_limit_q;
   logic [TARGET_WIN_W-1:0] triple;
+  logic [LIMIT_W-1:0] win_once;
+  logic [LIMIT_W-1:0] win_twice;
 
+  // The limits subtract W and 2 * W rather than the triple, so that each is
+  // one sum.
   assign triple = TARGET_WIN_W'(win_q[LIMIT_STAGE]) * 3;
+  assign win_once = LIMIT_W'(win_q[LIMIT_STAGE]);
+  assign win_twice = LIMIT_W'(win_q[LIMIT_STAGE]) << 1;
 
   always_ff @(posedge clk_i) begin
     win_q <= {win_q[LIMIT_STAGE-1:NORM_STAGE], win_i};
     triple_q <= {triple_q[SHIFT_STAGE-1:LIMIT_STAGE+1], triple};
     low_limit_q <= {
-      low_limit_q[SHIFT_STAGE-1:LIMIT_STAGE+1], (LIMIT_W'(win_min_i) << 2) - LIMIT_W'(triple)
+      low_limit_q[SHIFT_STAGE-1:LIMIT_STAGE+1], (LIMIT_W'(win_min_i) << 2) - win_once - win_twice
     };
     high_limit_q <= {
       high_limit_q[SHIFT_STAGE-1:LIMIT_STAGE+1],
-      ((LIMIT_W'(win_max_i) + 1'b1) << 2) - LIMIT_W'(triple)
+      (LIMIT_W'(win_max_i) << 2) + LIMIT_W'(4) - win_once - win_twice
     };
   end
 
@@ -177,36 +186,68 @@ module cs_rxest_resize
   end
 
   // Product and its binary point. W_t = product * 2^(e_P - e_B - 31), and
-  // the right shift of product * 2^32 is 63 - e_P + e_B.
+  // the right shift of product * 2^32 is 63 - e_P + e_B. The shift is
+  // decoded here into a byte and a bit, one-hot, so that the last stage
+  // shifts in two levels. A shift of 64 and more selects no byte.
+  logic [SHIFT_W-1:0] shift;
+  logic [ BYTE_N-1:0] shift_byte;
+  logic [  BIT_N-1:0] shift_bit;
+
+  assign shift = SHIFT_W'(numer_zeros_d[PRODUCT_STAGE]) + SHIFT_W'(recip_exp);
+
+  always_comb begin
+    for (int position = 0; position < BYTE_N; position++) begin
+      shift_byte[position] = shift[SHIFT_W-1:BIT_W] == (SHIFT_W - BIT_W)'(position);
+    end
+    for (int position = 0; position < BIT_N; position++) begin
+      shift_bit[position] = shift[BIT_W-1:0] == BIT_W'(position);
+    end
+  end
+
   logic [PRODUCT_W-1:0] product_q;
-  logic [SHIFT_W-1:0] shift_q;
+  logic [BYTE_N-1:0] shift_byte_q;
+  logic [BIT_N-1:0] shift_bit_q;
   logic bytes_zero_q;
 
   always_ff @(posedge clk_i) begin
     product_q <= numer_mant_d[PRODUCT_STAGE] * recip_mant;
-    shift_q <= SHIFT_W'(numer_zeros_d[PRODUCT_STAGE]) + SHIFT_W'(recip_exp);
+    shift_byte_q <= shift_byte;
+    shift_bit_q <= shift_bit;
     bytes_zero_q <= recip_zero;
   end
 
   // Quarter step and clamp
+  logic [2*PRODUCT_W-1:0] widened;
+  logic [2*PRODUCT_W-1:0] bit_aligned;
   logic [2*PRODUCT_W-1:0] aligned;
   logic [TARGET_WIN_W-1:0] target_win;
+  logic saturated;
   logic [SUM_W-1:0] sum;
 
-  assign aligned = {product_q, PRODUCT_W'(0)} >> shift_q;
-
   always_comb begin
-    if (bytes_zero_q || aligned[2*PRODUCT_W-1:TARGET_WIN_W] != '0) begin
-      target_win = '1;
-    end else begin
-      target_win = aligned[TARGET_WIN_W-1:0];
+    widened = {product_q, PRODUCT_W'(0)};
+    bit_aligned = '0;
+    for (int position = 0; position < BIT_N; position++) begin
+      bit_aligned |= (widened >> position) & {(2 * PRODUCT_W) {shift_bit_q[position]}};
+    end
+    aligned = '0;
+    for (int position = 0; position < BYTE_N; position++) begin
+      aligned |= (bit_aligned >> (BIT_N * position)) & {(2 * PRODUCT_W) {shift_byte_q[position]}};
     end
   end
 
+  // A target of 2^35 or more, saturated, always ends at w_max, because 3 * W
+  // plus it is at least 4 * (w_max + 1) unless W = 0 and w_max = 2^33 - 1,
+  // where the quarter step gives w_max as well. The saturation therefore
+  // selects w_max beside the compares instead of feeding them.
+  assign target_win = aligned[TARGET_WIN_W-1:0];
+  assign saturated = bytes_zero_q || aligned[2*PRODUCT_W-1:TARGET_WIN_W] != '0;
   assign sum = SUM_W'(triple_q[SHIFT_STAGE]) + SUM_W'(target_win);
 
   always_comb begin
-    if ($signed({2'b00, target_win}) < $signed(low_limit_q[SHIFT_STAGE])) begin
+    if (saturated) begin
+      win_o = win_max_i;
+    end else if ($signed({2'b00, target_win}) < $signed(low_limit_q[SHIFT_STAGE])) begin
       win_o = win_min_i;
     end else if ($signed({2'b00, target_win}) >= $signed(high_limit_q[SHIFT_STAGE])) begin
       win_o = win_max_i;
