@@ -704,6 +704,9 @@ module tb_cs_csr_env
     check("mark_en_o after reset", mark_en, 8'hFF);
     check("stamp_en_o after reset", stamp_en, 8'hFF);
     check("irq_o after reset", irq, 1'b0);
+    // The checker's result register must start clear, though the sequencer
+    // only latches it once a check has run.
+    check("checker result after reset", u_dut.u_param.violations_o, 16'h0);
     expect_reg(REG_ID, 32'h4343_0100, "ID");
     expect_reg(REG_ID | 12'h3, 32'h4343_0100, "ID, unaligned");
     expect_reg(REG_STATUS, 32'(init_is_done), "STATUS");
