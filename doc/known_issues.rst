@@ -16,17 +16,20 @@ Failing tests and missed targets
   the law. In the model the one-sided derivative term is the main cause
   (7.1 % apart without it). The standing queue meets its target (+7.2 % of
   q*). Measured by ``make test TEST=rtt_fair SEED=3``.
-* Timing at 400 MHz is not met. ``make synth`` reports a worst slack of
-  -351.9 ps on the netlist as written and -109.9 ps by the layout estimate
-  at the slow corner. The worst paths are the S-lane issue into the RAM read
-  enable, the egress window subtracts behind the port read, the rate step's
-  wide products and the reciprocal's first stage. The place-and-route flow
+* Timing at 400 MHz is not met on the netlist as written. ``make synth``
+  reports a worst slack of -306.2 ps and a total of -56.5 ns at the slow
+  corner, while its layout estimate gives +61.9 ps. Two rounds of RTL work
+  took the worst slack from -492 ps. The paths that remain are the egress
+  window fold behind the port read (stage 0 of cs_egress), the pacer's
+  stage-11 increment compare, the rate step's proportional product and final
+  sum, and two products in cs_rxest. A fix of the egress path needs the window
+  read a cycle earlier, in the acceptance cycle. The place-and-route flow
   (``make pnr``) does not exist yet, so no routed figure is available.
-* Throughput in compressed time is below one event per cycle: 0.28 send_req
-  and 0.27 rx_pkt per cycle when consecutive events of one context are a
+* Throughput in compressed time is below one event per cycle: 0.25 send_req
+  and 0.14 rx_pkt per cycle when consecutive events of one context are a
   control interval (or ``w_min``) apart in t_ns, because of the issue hold.
   With timestamps that advance with the clock both lanes take one event per
-  cycle. Measured by ``make test TEST=throughput SEED=1``.
+  cycle. Measured by ``make test TEST=throughput_strict SEED=1``.
 
 * The scrubber's starvation guard forces one scrub slot every 65,536 cycles
   even under full traffic. A source whose credit loop is exactly four cycles
@@ -39,8 +42,10 @@ Not built yet
 
 * ``make pnr`` (the layout at 512 aggregates and 2,048 flows, equivalence of
   the routed netlist, the gate-level test from X) has no target.
-* The CI targets coverage, formal and mutants of the second tier are not part
-  of ``.ci/run`` yet.
+* Line and branch coverage (``make coverage``) and the formal proofs
+  (``make formal``, including ``PROP=pacer_order``) are not part of the
+  project yet, so they are not in ``.ci/run``. Every unit runs at the top
+  level, so both are due.
 
 Deviations and limits of the design
 -----------------------------------
