@@ -74,7 +74,7 @@ endif
 RUNNER := $(PYTHON) scripts/run_tests.py --sim $(SIM) --init $(INIT) --jobs $(JOBS) \
   --timeout $(TIMEOUT) --logs $(BUILD)/tests/$(SIM) --plusargs '$(PLUSARGS)'
 
-.PHONY: help lint test elab synth synth-units mutants sim-build sim-run check-tools
+.PHONY: help lint test elab synth synth-units mutants formal sim-build sim-run check-tools
 
 help:
 	@echo "Targets:"
@@ -86,6 +86,7 @@ help:
 	@echo "  synth   synthesis of SYNTH_TOP ($(SYNTH_TOP)) at full size and the slow corner, 400 MHz"
 	@echo "  synth-units  the same for each of SYNTH_UNITS alone, and a table of all"
 	@echo "  mutants run every active row of dv/mutants/mutants.tsv against its test"
+	@echo "  formal  every proof of formal/ at the formal size, or PROP=name for one"
 	@echo "Variables:"
 	@echo "  SIM=$(SIM)  the team simulator (default) or verilator"
 	@echo "  INIT=random  the design starts from random state; INIT=x starts it from X"
@@ -140,6 +141,39 @@ synth-units:
 # test on a copy of the tree under build/mutants; every active row must be killed.
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --timeout $(TIMEOUT)
+
+# Formal proofs at the formal size (8 aggregates, 16 flows), see formal/README.rst.
+# The proofs run side by side. Each must end in PASS: a failed, undecided,
+# timed-out or crashed proof fails the target.
+FORMAL_PROPS := queues answer_bound pacer_order rate_bounds forwarding
+FORMAL_DIR := $(BUILD)/formal
+
+formal:
+	props="$(if $(PROP),$(PROP),$(FORMAL_PROPS))"
+	for prop in $$props; do
+	  [ -f formal/$$prop.sby ] || { echo "no proof named $$prop" >&2; exit 1; }
+	done
+	mkdir -p $(FORMAL_DIR)
+	for prop in $$props; do
+	  rm -f $(FORMAL_DIR)/$$prop.rc
+	  ( (cd formal && sby -f --prefix ../$(FORMAL_DIR)/$$prop $$prop.sby) > $(FORMAL_DIR)/$$prop.log 2>&1; \
+	    echo $$? > $(FORMAL_DIR)/$$prop.rc ) &
+	done
+	wait
+	failed=""
+	for prop in $$props; do
+	  log=$(FORMAL_DIR)/$$prop.log
+	  if [ "$$(cat $(FORMAL_DIR)/$$prop.rc 2>/dev/null)" = 0 ] && grep -q "DONE (PASS" $$log \
+	      && ! grep -q "DONE (\(FAIL\|UNKNOWN\|ERROR\|TIMEOUT\)" $$log; then
+	    echo "formal $$prop: PASS"
+	  else
+	    echo "formal $$prop: FAILED, see $$log"
+	    grep -E "summary:|DONE" $$log | tail -n 8 || true
+	    failed="$$failed $$prop"
+	  fi
+	done
+	[ -z "$$failed" ] || { echo "formal failed:$$failed" >&2; exit 1; }
+	echo "formal passed"
 
 # Used by the test runner
 sim-build:

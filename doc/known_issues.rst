@@ -42,10 +42,18 @@ Not built yet
 
 * ``make pnr`` (the layout at 512 aggregates and 2,048 flows, equivalence of
   the routed netlist, the gate-level test from X) has no target.
-* Line and branch coverage (``make coverage``) and the formal proofs
-  (``make formal``, including ``PROP=pacer_order``) are not part of the
-  project yet, so they are not in ``.ci/run``. Every unit runs at the top
-  level, so both are due.
+* Line and branch coverage (``make coverage``) is not part of the project
+  yet, so it is not in ``.ci/run``.
+* ``make formal`` runs five SymbiYosys proofs at the formal size
+  (``formal/README.rst`` gives engine, depth and result of each), but it is
+  not in ``.ci/run`` yet. The forwarding proof covers the stage-4 fields of
+  the sender row only and takes about 15 minutes. The "no cut above r/2"
+  half of rate_bounds is proven on the cut coefficient, not on the summed
+  product rows. The concurrent SVA twins in ``dv/sva`` are not yet part of the
+  top-level testbench build.
+* PARAM_LOAD does not check ``r_min_def <= r_min_ceil`` or
+  ``r_min_def <= r_max``. A set with the floor above r_max loads, and every
+  step then clamps to r_max below the floor.
 
 Deviations and limits of the design
 -----------------------------------
