@@ -74,7 +74,7 @@ endif
 RUNNER := $(PYTHON) scripts/run_tests.py --sim $(SIM) --init $(INIT) --jobs $(JOBS) \
   --timeout $(TIMEOUT) --logs $(BUILD)/tests/$(SIM) --plusargs '$(PLUSARGS)'
 
-.PHONY: help lint test elab synth synth-units mutants formal sim-build sim-run check-tools
+.PHONY: help lint test elab synth synth-units mutants formal coverage sim-build sim-run check-tools
 
 help:
 	@echo "Targets:"
@@ -87,6 +87,7 @@ help:
 	@echo "  synth-units  the same for each of SYNTH_UNITS alone, and a table of all"
 	@echo "  mutants run every active row of dv/mutants/mutants.tsv against its test"
 	@echo "  formal  every proof of formal/ at the formal size, or PROP=name for one"
+	@echo "  coverage  line and branch coverage and cover points of the suite in Verilator"
 	@echo "Variables:"
 	@echo "  SIM=$(SIM)  the team simulator (default) or verilator"
 	@echo "  INIT=random  the design starts from random state; INIT=x starts it from X"
@@ -188,3 +189,46 @@ check-tools:
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool" >&2; exit 1; }
 	done
 	echo "tools found: verilator slang $(PYTHON) $(TEAM_TOOLS)"
+# Coverage
+#
+# The runner knows only SIM, so COVERAGE=1 reaches its builds and runs through
+# the environment. Each run writes its own data file, named like its log, and
+# a run that stops on an error writes none. Known issues and the X-start
+# repeats of a seed are left out of the suite, since they add nothing here.
+
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_MIN ?= 90
+COVERAGE_KINDS ?= top unit
+
+ifeq ($(COVERAGE),1)
+TB_DIR := $(COVERAGE_DIR)/verilator/$(TB_NAME)
+VERILATOR_FLAGS += --coverage-line --coverage-user
+ifeq ($(KIND),top)
+TB_FILES += dv/coverage/cover_points.sv
+endif
+TB_PLUSARGS += +verilator+coverage+file+$(COVERAGE_DIR)/data/$(KIND)_$(or $(TEST),$(UNIT))_$(SEED)$(if $(filter x,$(INIT)),_x).dat
+endif
+
+.PHONY: coverage
+
+coverage:
+	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/annotated
+	mkdir -p $(COVERAGE_DIR)/data
+	$(PYTHON) scripts/coverage_report.py --suite $(SUITE) --kinds '$(COVERAGE_KINDS)' \
+	  --write-suite $(COVERAGE_DIR)/suite.txt
+	status=0
+	COVERAGE=1 $(PYTHON) scripts/run_tests.py --sim verilator --jobs $(JOBS) --timeout $(TIMEOUT) \
+	  --logs $(COVERAGE_DIR)/logs --plusargs '$(PLUSARGS)' --suite $(COVERAGE_DIR)/suite.txt || status=$$?
+	if ! compgen -G '$(COVERAGE_DIR)/data/*.dat' >/dev/null; then
+	  echo "coverage: no run left coverage data" >&2
+	  exit 1
+	fi
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat >/dev/null
+	$(PYTHON) scripts/coverage_report.py --data $(COVERAGE_DIR)/merged.dat --runs $(COVERAGE_DIR)/data \
+	  --suite $(SUITE) --kinds '$(COVERAGE_KINDS)' --rtl $(RTL_F) --exclusions dv/coverage/exclusions.txt \
+	  --cover-points dv/coverage/cover_points.sv --min $(COVERAGE_MIN) | tee $(COVERAGE_DIR)/report.txt
+	if [ $$status -ne 0 ]; then
+	  echo "coverage: the suite failed in Verilator, see $(COVERAGE_DIR)/logs" >&2
+	fi
+	exit $$status

@@ -42,8 +42,12 @@ Not built yet
 
 * ``make pnr`` (the layout at 512 aggregates and 2,048 flows, equivalence of
   the routed netlist, the gate-level test from X) has no target.
-* Line and branch coverage (``make coverage``) is not part of the project
-  yet, so it is not in ``.ci/run``.
+* ``make coverage`` fails and is not in ``.ci/run``. Lines and branches are
+  at 100.0 % and 99.8 % after the exclusions in ``dv/coverage/exclusions.txt``,
+  but three cover points are never hit: credits held and returned during a
+  PARAM_LOAD quiesce (``param_load_traffic`` stops its sources before the
+  quiesce) and a control step that reaches r_max. The full run takes about
+  27 minutes on 2 cores, mostly building the testbenches.
 * ``make formal`` runs five SymbiYosys proofs at the formal size
   (``formal/README.rst`` gives engine, depth and result of each), but it is
   not in ``.ci/run`` yet. The forwarding proof covers the stage-4 fields of
