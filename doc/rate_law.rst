@@ -147,10 +147,19 @@ Selection. k is ECE when ``tx_ece != 0`` and not fb_stale, else LOC when
 Capacity defaults. ``defaults = cap_stale or tx_cap == 0``::
 
     a   = a_def << 16                     when defaults
-    a   = max(r_min, a_def << 16)         otherwise
+    a   = r_min                           otherwise
     add = (a * secs(dtc)) >> 32           0 in slow start
     lo  = defaults ? r_min_def << 16 : r_min
     r1  = ((r_in * mult_k) >> 24) + add
+
+The slope is the derived floor itself, as section 5.5 writes it
+(``a = r_min``), so a live capacity code sets the slope below the default
+2^16 B/s^2 on paths under about 16 Mbit/s. At a 10 Mbit/s bottleneck (cap8
+81) the floor settles near 39,000 B/s and the slope near 39,000 B/s^2.
+Section 11 calls the default slope the "lower clamp of derived slope". We
+follow the pseudo-code of section 5.5 and section 7 (``a = C/32``), which
+agree with each other, and read that row as the value used without a
+capacity.
 
 A stale capacity is not written back. r_min keeps the derived floor, so the
 next capacity code moves it half way from the kept value.
@@ -179,8 +188,7 @@ after the other. We evaluate every term on the rate entering the step, so the
 step is ``r_in * (1 + p - c) + add``. The two readings differ by the product of
 two per-step fractions, which is second order. Where the document says the
 default slope applies to paths that never reported a capacity (section 5.5),
-we take the defaults whenever tx_cap is 0. This differs from
-``max(r_min, a_def)`` only in a parameter set whose floor is above its slope.
+we take the defaults whenever tx_cap is 0.
 
 Worked example
 --------------
@@ -222,7 +230,7 @@ floors are taken only at the end, so the result is the exact
 reduces each ``r_int * age`` to a pair, and stage 7 compares it with
 k_stale, picks the level and registers its cut pair, which is
 ``r_in << 23`` when the cut is clamped. dtc times inv (stage 5) and a and
-a_def times secs(dtc) (stage 6) are reduced to pairs the same way.
+a_def times secs(dtc) (stage 6, a is r_min) are reduced to pairs the same way.
 
 Every row is nonnegative, so no row of any level exceeds the total, and the
 two rows of a pair fit in the width of the product.
@@ -242,8 +250,7 @@ Stage  Work
        forwarding mux. dt and dt_send.
 5      secs(dt) and secs(dtc) as constant products of dt, with the clips
        selected after the products, dtc times inv as a pair, the three
-       ages and their clip, marks aligned to M, ``t - bucket``, the
-       slope a.
+       ages and their clip, marks aligned to M, ``t - bucket``.
 6      Loop entry: r_in, m_prev, r_bkt, t_bkt. p from its pair, cp_k
        (16x44 product and clamp), cd_k, r_int times each age and
        a and a_def times secs(dtc) as pairs, the bucket test, the age
@@ -354,8 +361,9 @@ over 1 ms steps (also against ``(1 + 1/20)^20``), the end of slow start by
 an ece and by a mark, increase only, the worked example (also in real
 arithmetic), a cut with derivative, the halving clamp, staleness at 2^30 B/s
 and at the floor one nanosecond inside and past the horizon, the capacity
-floor moving half way, stale capacity at both the floor of its horizon and
-16 * k_stale / r, the washout pull, the idle cap exactly and one nanosecond
+floor moving half way, a derived slope below and above the default slope,
+stale capacity at both the floor of its horizon and 16 * k_stale / r, the
+washout pull, the idle cap exactly and one nanosecond
 over it, clamps at both ends, crossed bounds, FIXED and NOP rows, closed rows,
 poison, lost configuration, and forwarding from a step four positions ahead,
 through a plain operation behind a step and back to back at stage 4. Random

@@ -208,6 +208,15 @@ in the requirements.
        change.
      - Corner case "capacity older than 16 horizons", rate law
      - Written
+   * - ``slope``
+     - Three aggregates end slow start and then step every 2 ms on feedback without marks: one
+       with code 81 (10 Mbit/s, derived slope near 39,000 B/s^2, under the default), one with
+       code 100 (slope near 2^20 B/s^2) and one without a code (default slope). Each step's
+       rate and floor must equal the model's, and the model's step must equal
+       ``r + r dt / T_probe + a dt`` with ``a = r_min`` (``a_def`` without a code) within
+       rounding, far enough from the other reading to tell them apart.
+     - Rate law, capacity-derived slope (section 5.5)
+     - Written
    * - ``flow_move``
      - A flow at 8,192 B/s with deadlines 1.2 to 1.6 s ahead rejoins its aggregate, moves to a
        FIXED 1 MB/s aggregate, to NOP and back, to MBECN, to a reopened aggregate, and back and
@@ -398,17 +407,18 @@ set-up and prints its figures beside the design's, and the test fails if the
 model cannot run. The test also checks that both aggregates end in congestion
 avoidance and that the fed-back estimates carry the bottleneck's capacity code.
 
-Seed 3, in the simulator and in Verilator alike:
+Seed 3, in the simulator (not rerun in Verilator since the slope became
+r_min):
 
 ==================  ==========  ==========  ================
 Figure              Design      Model       Target
 ==================  ==========  ==========  ================
-Mean rate, 1 ms     575,950     572,500     B/s
-Mean rate, 20 ms    673,900     677,500     B/s
-Rates apart         17.0 %      18.3 %      at most 10 %
-Standing queue      15.81       15.41       packets
-q*                  14.75       14.76       packets
-Queue against q*    +7.2 %      +4.4 %      within 25 %
+Mean rate, 1 ms     560,800     558,700     B/s
+Mean rate, 20 ms    689,000     691,250     B/s
+Rates apart         22.9 %      23.7 %      at most 10 %
+Standing queue      12.45       12.01       packets
+q*                  12.03       12.04       packets
+Queue against q*    +3.4 %      -0.2 %      within 25 %
 ==================  ==========  ==========  ================
 
 The queue meets its target and the rates do not, in the design and in the

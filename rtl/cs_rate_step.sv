@@ -202,7 +202,6 @@ module cs_rate_step
   logic [       FULL_W-1:0] s6_mark_loc;
   logic [          T_W-1:0] s6_t;
   logic [            T_W:0] s6_bucket_reach;
-  logic [       RATE_W-1:0] s6_slope;
   logic [       RATE_W-1:0] s6_r_min;
   logic                     s6_idle;
   logic                     s6_slow_start;
@@ -231,8 +230,6 @@ module cs_rate_step
       s6_mark_loc <= aligned_mark(m_loc, full_scale, align_shift);
       s6_t <= t_i;
       s6_bucket_reach <= {1'b0, t_i} - (T_W + 1)'(params_i.bucket);
-      s6_slope <= (r_min_i > (RATE_W'(params_i.a_def) << RATE_FRAC_W)) ? r_min_i
-          : RATE_W'(params_i.a_def) << RATE_FRAC_W;
       s6_r_min <= r_min_i;
       s6_idle <= idle_i;
       s6_slow_start <= !sig_i.ss_done;
@@ -319,7 +316,7 @@ module cs_rate_step
   assign loc_age_save = age_save(r_int, s6_age_loc);
   assign cap_age_save = age_save(r_int, s6_age_cap);
   assign slope_save = carry_save(
-      product_rows(SAVE_W'(s6_slope), SAVE_ROWS'(s6_secs_dtc), SECS_IDLE_W), SECS_IDLE_W
+      product_rows(SAVE_W'(s6_r_min), SAVE_ROWS'(s6_secs_dtc), SECS_IDLE_W), SECS_IDLE_W
   );
   assign default_save = carry_save(
       product_rows(SAVE_W'(params_i.a_def), SAVE_ROWS'(s6_secs_dtc), SECS_IDLE_W), SECS_IDLE_W

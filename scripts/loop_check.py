@@ -19,7 +19,7 @@ def model_figures(args):
     # Section 7 of "Congestion avoidance": q* = 64 a / r + 64 / T_probe, averaged over the aggregates
     q_star = 64 / model.T_PROBE
     for sender, rate in zip(senders, rates):
-        slope = max(sender.r_min, model.A_DEF) if sender.cap_known else model.A_DEF
+        slope = sender.r_min if sender.cap_known else model.A_DEF
         q_star += 64 * slope / rate / len(rates)
     return list(rates), queue, q_star
 

@@ -61,7 +61,7 @@ class Sender:
         horizon = self.horizon()
         m = self.tx_ece if t - self.t_fb <= horizon else 0.0
         if self.cap_known and t - self.t_cap <= 16 * horizon:
-            floor, slope = self.r_min, max(self.r_min, A_DEF)
+            floor, slope = self.r_min, self.r_min
         else:
             floor, slope = R_MIN_DEF, A_DEF
 
@@ -216,7 +216,7 @@ def main():
                                 args.seconds, args.settle)
 
     # Section 7: q* = 64 a / r + 64 / T_probe, with each aggregate's own slope
-    slopes = np.array([max(s.r_min, A_DEF) if s.cap_known else A_DEF for s in senders])
+    slopes = np.array([s.r_min if s.cap_known else A_DEF for s in senders])
     q_star = float(np.mean(64 * slopes / rates + 64 / T_PROBE))
     for rtt, rate in zip(args.rtt_ms, rates):
         print(f"rtt {rtt:g} ms: mean rate {rate:.0f} B/s")

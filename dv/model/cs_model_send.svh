@@ -136,8 +136,7 @@ function void cs_model::control_step(inout cs_srow_t row, input logic [T_W-1:0] 
 
   // Slope and floor from the capacity code, or the defaults
   defaults = cap_stale || row.sig.tx_cap == '0;
-  slope = 128'(active.a_def) << 16;
-  if (!defaults && 128'(row.r_min) > slope) slope = 128'(row.r_min);
+  slope = defaults ? 128'(active.a_def) << 16 : 128'(row.r_min);
   add = slow_start ? '0 : (slope * 128'(secs_dtc)) >> 32;
   low = defaults ? 128'(active.r_min_def) << 16 : 128'(row.r_min);
   high = 128'(active.r_max) << 16;

@@ -17,6 +17,7 @@ function automatic cs_test cs_test_create(string name);
   cs_test_error_flood error_flood;
   cs_test_throughput throughput;
   cs_test_rtt_fair rtt_fair;
+  cs_test_slope slope;
   cs_test_sbe_correct sbe_correct;
   cs_test_dbe_poison dbe_poison;
   cs_test_dbe_cfg_copy dbe_cfg_copy;
@@ -157,6 +158,10 @@ function automatic cs_test cs_test_create(string name);
     "rtt_fair": begin
       rtt_fair = new;
       return rtt_fair;
+    end
+    "slope": begin
+      slope = new;
+      return slope;
     end
     "throughput": begin
       throughput = new;

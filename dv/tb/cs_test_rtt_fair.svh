@@ -316,7 +316,7 @@ class cs_test_rtt_fair extends cs_test;
     bit stale = age > 16.0 * real'(p.fb_floor) && r_int * age > 16.0 * k_stale;
     real r_min = real'(row.r_min) / 65536.0;
     if (stale || row.sig.tx_cap == 0) return real'(p.a_def);
-    return r_min > real'(p.a_def) ? r_min : real'(p.a_def);
+    return r_min;
   endfunction
 
   // Time integral of r and a over the meter window, piecewise constant between operations

@@ -159,8 +159,7 @@ class cs_test_staleness extends cs_test;
 
     // Capacity floor and slope, or the defaults
     pick.defaults = pick.cap_stale || row.tx_cap == '0;
-    slope = 128'(p.a_def) << 16;
-    if (!pick.defaults && 128'(row.r_min) > slope) slope = 128'(row.r_min);
+    slope = pick.defaults ? 128'(p.a_def) << 16 : 128'(row.r_min);
     add = slow_start ? '0 : (slope * law_secs(64'(dtc))) >> 32;
     low = pick.defaults ? 128'(p.r_min_def) << 16 : 128'(row.r_min);
     high = 128'(p.r_max) << 16;

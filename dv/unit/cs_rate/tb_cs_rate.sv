@@ -559,6 +559,11 @@ module tb_cs_rate;
       cap_horizon = (64'(derived.k_stale) << 4) / (64'(model_row[ctx].r) >> 16);
       stim.feedback(row_t'(ctx), t0 + MS + cap_horizon + 64'(ctx - 19), 8160);
     end
+    // A slow path: the derived slope r_min sits below the default slope
+    stim.open_ctx(18, MODE_MBECN, 3, 64'd1 << 18);
+    stim.feedback(18, t0, 0);
+    stim.feedback(18, t0 + MS, 64, 8'd80);
+    for (int step = 2; step <= 4; step++) stim.send(18, t0 + 64'(step) * MS);
   endtask
 
   // Washout pulls every damping bucket, and a gap past the idle cap restarts it

@@ -52,6 +52,8 @@ package tb_cs_rate_pkg;
     COV_GROWTH_LIMIT,
     COV_CROSSED_BOUNDS,
     COV_MERGED_M_PREV,
+    COV_SLOPE_BELOW_DEFAULT,
+    COV_SLOPE_ABOVE_DEFAULT,
     NUM_COV
   } cover_e;
 
@@ -188,8 +190,13 @@ package tb_cs_rate_pkg;
       if (!slow_start && k == 2) covered[COV_INCREASE_ONLY] = 1'b1;
 
       defaults = cap_stale || row.sig.tx_cap == '0;
-      slope = wide_t'(params.a_def) << 16;
-      if (!defaults) slope = max_w(wide_t'(row.r_min), slope);
+      slope = defaults ? wide_t'(params.a_def) << 16 : wide_t'(row.r_min);
+      if (!slow_start && !defaults && slope < wide_t'(params.a_def) << 16) begin
+        covered[COV_SLOPE_BELOW_DEFAULT] = 1'b1;
+      end
+      if (!slow_start && !defaults && slope > wide_t'(params.a_def) << 16) begin
+        covered[COV_SLOPE_ABOVE_DEFAULT] = 1'b1;
+      end
       add = slow_start ? '0 : (slope * seconds(dtc)) >> 32;
       mult = ONE + p - c[k];
       r1 = ((r_in * mult) >> 24) + add;

@@ -82,8 +82,8 @@ requirements. Misses are listed in `doc/known_issues.rst`.
 | Wait accuracy | within 2^-12 relative | worst 2^-12.89 with the 0.5 ns rounding, waits above 4,096 ns | `make test TEST=wait_sweep SEED=1` |
 | ece accuracy | within 1 LSB | worst 0.500031 LSB | `make test TEST=ece_sweep SEED=1` |
 | Accepted event answered or logged | within 64 cycles | 49 cycles, directed worst case | `make test TEST=answer_bound SEED=1` |
-| Closed loop, rates of 1 ms and 20 ms RTT | within 10 % | 17.0 % apart (missed) | `make test TEST=rtt_fair SEED=3` |
-| Closed loop, standing queue | within 25 % of q* | +7.2 % | `make test TEST=rtt_fair SEED=3` |
+| Closed loop, rates of 1 ms and 20 ms RTT | within 10 % | 22.9 % apart (missed) | `make test TEST=rtt_fair SEED=3` |
+| Closed loop, standing queue | within 25 % of q* | +3.4 % | `make test TEST=rtt_fair SEED=3` |
 | Clock at the ASAP7 slow corner, netlist as written | 2.5 ns, no negative slack | worst -306.2 ps, total -56.5 ns (missed) | `make synth` |
 | Same, layout estimate of synthesis | | +61.9 ps | `make synth` |
 | Size at 4,096 aggregates and 16,384 flows | | 278,229 cells, 52,734 flops, 1,184 register-file macros, 368,298 um2 | `make synth` |
