@@ -27,6 +27,8 @@ Port               Dir   Meaning
                          ``est_pkts`` and ``est_stale`` are read here.
 ``mark_en_i``      in    Marking enable per port, read in the issue cycle.
 ``stamp_en_i``     in    Stamping enable per port, read in stage 8.
+``next_valid_i``,  in    An observation issues in the next cycle, and its
+``next_port_i``          port (the acceptance cycle in cs_evq).
 ``in_valid_i``,    in    The observation issued by cs_evq (stage 0).
 ``in_obs_i``
 ``rsp_valid_o``,   out   egress_rsp, 9 cycles after ``in_valid_i``.
@@ -42,9 +44,11 @@ Stages
 =====  =====================================================================
 Stage  Work
 =====  =====================================================================
-0      mark and ecn_out, port mark written; window read, with the stage-1
-       write forwarded; the tests of the fold decision, the counted fill and
-       balance, the window length and the drained bytes
+-1     (acceptance in cs_evq) window read at ``next_port_i``, with the
+       stage-1 write forwarded
+0      mark and ecn_out, port mark written; the write of the stage-1
+       observation forwarded; the tests of the fold decision, the counted
+       fill and balance, the window length and the drained bytes
 1      fold decision and window update (home); byte count normalized;
        reciprocal of the window length started
 2      byte mantissa times 10^9 / 2^14
@@ -165,6 +169,13 @@ For example, with est = 1,250,000,000 and r = 400,000,000 the new estimate is
 1,250,000,000 - 78,125,000 + 25,000,000 = 1,196,875,000. A port that has
 never closed a backlogged window has no estimate.
 
+Back-to-back closes of one port pass the estimate from one filter step to the
+next in a single cycle, so the decay is built for speed. Its three terms are
+reduced to a sum and a carry word by one level of three-input adders, and the
+two words meet in a carry-select adder of 8-bit blocks. The counted balance of
+the window state is formed in the same spirit, with only its low four bits
+added and the upper part taken as it is, plus one or minus one.
+
 Code
 ----
 
@@ -204,18 +215,25 @@ Every state is read a stage ahead of its home, so that the home step starts
 from registers, and a read always finds the state left by every older
 observation.
 
-The window is read in stage 0. When the observation in stage 1 is of the same
-port, the window it writes at the end of that cycle is taken instead of the
-stored one. Stage 0 then forms everything that stage 1 decides on: the time
+The window is read in the acceptance cycle, one cycle before stage 0, at the
+port that cs_evq passes on ahead of the observation. That read takes the
+write of the observation then in stage 1. In stage 0, when the observation in
+stage 1 is of the same port, the window it writes at the end of that cycle is
+taken instead of the one read, and whether it is was also decided a cycle
+ahead. The port decode of the stored windows is thus off stage 0, which
+starts from registers only. Stage 0 then forms everything that stage 1
+decides on: the time
 tests (``length > est_stale``, ``gap >= fold_spacing``, ``length = 0``), the
 counted fill and balance, the ``fill >= q + est_pkts`` test, the window length
 for the reciprocal and the drained bytes. Stage 1 only picks from these
 registered results and writes the window back. The ``est_stale`` and
 ``fold_spacing`` tests and the counted balance are formed for each window the
-observation can find (the stored window, the one stage 1 leaves when it folds
+observation can find (the window read, the one stage 1 leaves when it folds
 or reopens, and the one it leaves otherwise), and stage 1's decision picks
 among the results, so the decision is not followed by a wide select and an
-add in the same cycle.
+add in the same cycle. The window length, the drained bytes and the
+empty-window test are formed the same way for each start the observation can
+find.
 
 The estimate is read in stage 6 and stored in stage 8, together with the
 code. The read takes the value from stage 7 when that observation closes a
@@ -239,7 +257,8 @@ Verification
 ------------
 
 The unit testbench (``dv/unit/cs_egress``) feeds the lane from a fluid queue
-model per port (capacity, packet size, load, bursts and pauses) and checks
+model per port (capacity, packet size, load, bursts and pauses), gives the
+port of each observation a cycle ahead as cs_evq does, and checks
 every response and every port mark against a model written from this
 chapter. The window rules of the model are exact. For the estimate it keeps
 an interval that contains the hardware value whatever the reciprocal returns

@@ -46,6 +46,8 @@ Port                    Dir   Meaning
 ``r_issue_o``
 ``e_valid_o``,          out   E lane issue and the observation.
 ``e_obs_o``
+``e_next_valid_o``,     out   An egress_obs is accepted in this cycle and
+``e_next_port_o``             issues in the next, and its port.
 ``scrub_send_idx_i``,   in    Rows that the next scrub slot of each lane
 ``scrub_flow_idx_i``,         reads, from cs_ctxmem.
 ``scrub_recv_idx_i``
@@ -162,6 +164,10 @@ and is visible to a send accepted in cycle *c*, and one accepted in *c*\ -1
 is not. This is the visibility rule with ``MARK_LAG`` = 2, and it holds
 exactly. A mark left by an old burst on an idle port reads as zero once it is
 more than ``fb_floor`` older than the send.
+
+The port of an egress_obs also goes to cs_egress in the cycle it is
+accepted, on ``e_next_port_o``, so that the lane reads the port's window
+state a cycle ahead of issue.
 
 Issue order
 -----------

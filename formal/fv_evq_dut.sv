@@ -134,6 +134,8 @@ module fv_evq_dut
       .r_issue_o       (r_issue_o),
       .e_valid_o       (e_valid_o),
       .e_obs_o         (e_obs_o),
+      .e_next_valid_o  (),
+      .e_next_port_o   (),
       .scrub_send_idx_i(scrub_send_idx_i),
       .scrub_flow_idx_i(scrub_flow_idx_i),
       .scrub_recv_idx_i(scrub_recv_idx_i),

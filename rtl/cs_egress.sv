@@ -17,6 +17,8 @@ module cs_egress
     input  cs_param_t                                    params_i,
     input  logic           [NUM_PORT_MAX-1:0]            mark_en_i,
     input  logic           [NUM_PORT_MAX-1:0]            stamp_en_i,
+    input  logic                                         next_valid_i,
+    input  logic           [      PORT_W-1:0]            next_port_i,
     input  logic                                         in_valid_i,
     input  cs_egress_obs_t                               in_obs_i,
     output logic                                         rsp_valid_o,
@@ -53,6 +55,44 @@ module cs_egress
     step = 2'(mantissa >= CAP_MANT[1]) + 2'(mantissa >= CAP_MANT[2]) + 2'(mantissa >= CAP_MANT[3]);
     code = CAP_W'({lead, 2'b00}) + CAP_W'(step);
     return (code == '0) ? CAP_W'(1) : code;
+  endfunction
+
+  // est - est/16 + rate/16, each sixteenth truncated, modulo 2^EST_W. The
+  // three terms go through one level of three-input adders, and the sum and
+  // carry words meet in a carry-select adder of BLOCK_W-bit blocks. Back-to-
+  // back closes of one port loop through this step, and a ripple carry over
+  // the whole width misses the clock.
+  localparam int unsigned BLOCK_W = 8;
+  localparam int unsigned BLOCKS = EST_W / BLOCK_W;
+
+  function automatic logic [EST_W-1:0] decay(input logic [EST_W-1:0] estimate,
+                                             input logic [EST_W-1:0] rate);
+    logic [EST_W-1:0] kept;
+    logic [EST_W-1:0] added;
+    logic [EST_W-1:0] sum;
+    logic [EST_W-2:0] majority;
+    logic [EST_W-1:0] carry;
+    logic [BLOCK_W:0] low;
+    logic [BLOCK_W:0] high;
+    logic [EST_W-1:0] result;
+    logic carry_in;
+
+    // The subtraction adds the complement, and its +1 takes the free low
+    // bit of the carry word.
+    kept  = ~(estimate >> 4);
+    added = rate >> 4;
+    sum      = estimate ^ kept ^ added;
+    majority = (EST_W - 1)'((estimate & kept) | (estimate & added) | (kept & added));
+    carry    = {majority, 1'b1};
+
+    carry_in = 1'b0;
+    for (int b = 0; b < BLOCKS; b++) begin
+      low  = {1'b0, sum[b*BLOCK_W+:BLOCK_W]} + {1'b0, carry[b*BLOCK_W+:BLOCK_W]};
+      high = {1'b0, sum[b*BLOCK_W+:BLOCK_W]} + {1'b0, carry[b*BLOCK_W+:BLOCK_W]} + 1'b1;
+      result[b*BLOCK_W+:BLOCK_W] = carry_in ? high[BLOCK_W-1:0] : low[BLOCK_W-1:0];
+      carry_in = carry_in ? high[BLOCK_W] : low[BLOCK_W];
+    end
+    return result;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -120,15 +160,17 @@ module cs_egress
   cs_egress_window #(
       .ELAPSED_W(ELAPSED_W)
   ) u_window (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .params_i   (params_i),
-      .valid_i    (in_valid_i),
-      .obs_i      (in_obs_i),
-      .close_o    (close),
-      .both_busy_o(both_busy),
-      .elapsed_o  (elapsed),
-      .delta_o    (delta)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .params_i    (params_i),
+      .next_valid_i(next_valid_i),
+      .next_port_i (next_port_i),
+      .valid_i     (in_valid_i),
+      .obs_i       (in_obs_i),
+      .close_o     (close),
+      .both_busy_o (both_busy),
+      .elapsed_o   (elapsed),
+      .delta_o     (delta)
   );
 
   always_ff @(posedge clk_i) begin
@@ -222,8 +264,8 @@ module cs_egress
 
   assign higher  = !s7_known_q || (rate > s7_est_q);
 
-  // Slow decay: est - est/16 + rate/16, each sixteenth truncated
-  assign decayed = s7_est_q - (s7_est_q >> 4) + (rate >> 4);
+  // Slow decay
+  assign decayed = decay(s7_est_q, rate);
 
   always_comb begin
     est_valid_next = s7_known_q;
@@ -311,6 +353,9 @@ module cs_egress
 
   // Assertions
 `ifndef SYNTHESIS
+  if (EST_W % BLOCK_W != 0) begin : g_block_check
+    $error("cs_egress: BLOCK_W must divide EST_W");
+  end
   if (E_LATENCY != LAST + 2) begin : g_latency_check
     $error("cs_egress is built for E_LATENCY = %0d", LAST + 2);
   end
@@ -333,6 +378,10 @@ module cs_egress
   response_only_a :
   assert property (!in_valid_i |-> ##(E_LATENCY-1) !rsp_valid_o)
   else $error("egress_rsp without an observation");
+
+  decay_sum_a :
+  assert property (home_close |-> decayed == s7_est_q - (s7_est_q >> 4) + (rate >> 4))
+  else $error("carry-select decay differs from the sum");
 
   rate_aligned_a :
   assert property (rate_valid == home_close)

@@ -1,9 +1,10 @@
-// Window state of the egress capacity estimator, one window per port. Stage 0
-// reads the port's window, with the write of the stage-1 observation
-// forwarded, and forms every test of the fold decision, the window length
-// and the drained bytes. Stage 1 decides from those registered results and
-// writes the window back, so back-to-back observations of one port see each
-// other's updates.
+// Window state of the egress capacity estimator, one window per port. The
+// port's window is read in the acceptance cycle, a cycle ahead of issue, with
+// the write of stage 1 forwarded. Stage 0 takes the write of the next stage-1
+// observation instead when it is of the same port, and forms every test of the
+// fold decision, the window length and the drained bytes. Stage 1 decides
+// from those registered results and writes the window back, so back-to-back
+// observations of one port see each other's updates.
 module cs_egress_window
   import cs_pkg::*;
 #(
@@ -18,6 +19,8 @@ module cs_egress_window
     /* verilator lint_off UNUSEDSIGNAL */
     input  cs_param_t                      params_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           next_valid_i,
+    input  logic           [   PORT_W-1:0] next_port_i,
     input  logic                           valid_i,
     // The mark fields are not used here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -45,6 +48,31 @@ module cs_egress_window
     return (difference[T_W-1:ELAPSED_W] != '0) ? '1 : difference[ELAPSED_W-1:0];
   endfunction
 
+  // A balance after one counted observation. Only the low nibble adds, and
+  // the upper part is taken as it is, one more or one less, by the nibble's
+  // carry and the sign of the step. A ripple over all BALANCE_W bits, behind
+  // the read, misses the clock.
+  function automatic logic signed [BALANCE_W-1:0] counted(
+      input logic signed [BALANCE_W-1:0] balance, input logic counting, input logic empty);
+    logic [3:0] step;
+    logic [4:0] low;
+    logic [BALANCE_W-5:0] high;
+    logic [BALANCE_W-5:0] high_up;
+    logic [BALANCE_W-5:0] high_down;
+
+    step      = !counting ? 4'd0 : empty ? EMPTY_STEP[3:0] : BUSY_STEP[3:0];
+    low       = {1'b0, balance[3:0]} + {1'b0, step};
+    high      = balance[BALANCE_W-1:4];
+    high_up   = high + 1'b1;
+    high_down = high - 1'b1;
+    if (counting && !empty && low[4]) begin
+      high = high_up;
+    end else if (counting && empty && !low[4]) begin
+      high = high_down;
+    end
+    return {high, low[3:0]};
+  endfunction
+
   typedef struct packed {
     logic                        open;
     logic                        busy;
@@ -59,46 +87,63 @@ module cs_egress_window
   // Port state
   // ---------------------------------------------------------------------------
 
-  window_t     [NUM_PORT_MAX-1:0] window_q;
-  window_t                        written;
+  window_t [NUM_PORT_MAX-1:0] window_q;
+  window_t                    written;
 
   // ---------------------------------------------------------------------------
-  // Stage 0: read with forwarding, then the tests and the counted window
+  // Acceptance cycle: window read ahead
   // ---------------------------------------------------------------------------
 
-  logic                           s1_valid_q;
-  logic        [      PORT_W-1:0] s1_port_q;
-  logic        [         T_W-1:0] s1_t_q;
-  logic        [     DRAIN_W-1:0] s1_bytes_q;
-  logic        [    QUEUED_W-1:0] s1_queued_q;
-  window_t                        s1_window_q;
-  logic        [      FILL_W-1:0] s1_fill_next_q;
-  logic signed [   BALANCE_W-1:0] s1_balance_next_q;
-  logic                           s1_stale_q;
-  logic                           s1_late_q;
-  logic                           s1_empty_window_q;
-  logic                           s1_enough_q;
-  logic        [   ELAPSED_W-1:0] s1_length_q;
-  logic        [     DRAIN_W-1:0] s1_delta_q;
+  logic                       s1_valid_q;
+  logic    [      PORT_W-1:0] s1_port_q;
+  window_t                    read_q;
+  logic                       forward_q;
 
-  logic                           fold;
-  logic                           rejected;
-  logic                           count;
-  logic                           reopen;
-  logic                           close;
-  logic                           forward;
-  window_t                        stored;
-  window_t                        current;
-  logic        [      NEED_W-1:0] need;
-  logic signed [   BALANCE_W-1:0] step;
-  logic                           counting;
-  logic        [      FILL_W-1:0] fill_next;
-  logic signed [   BALANCE_W-1:0] balance_stored;
-  logic signed [   BALANCE_W-1:0] balance_forward;
-  logic                           stale;
-  logic                           late;
-  logic                           empty_window;
-  logic                           enough;
+  // The read takes the write of the current stage-1 observation, which lands
+  // at the end of this cycle. The observation now in stage 0 writes at the
+  // end of the next one, so stage 0 forwards that write itself.
+  always_ff @(posedge clk_i) begin
+    if (next_valid_i) begin
+      read_q    <= (s1_valid_q && s1_port_q == next_port_i) ? written : window_q[next_port_i];
+      forward_q <= valid_i && (obs_i.port == next_port_i);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 0: forwarding, then the tests and the counted window
+  // ---------------------------------------------------------------------------
+
+  logic        [      T_W-1:0] s1_t_q;
+  logic        [  DRAIN_W-1:0] s1_bytes_q;
+  logic        [ QUEUED_W-1:0] s1_queued_q;
+  window_t                     s1_window_q;
+  logic        [   FILL_W-1:0] s1_fill_next_q;
+  logic signed [BALANCE_W-1:0] s1_balance_next_q;
+  logic                        s1_stale_q;
+  logic                        s1_late_q;
+  logic                        s1_empty_window_q;
+  logic                        s1_enough_q;
+  logic        [ELAPSED_W-1:0] s1_length_q;
+  logic        [  DRAIN_W-1:0] s1_delta_q;
+
+  logic                        fold;
+  logic                        rejected;
+  logic                        count;
+  logic                        reopen;
+  logic                        close;
+  logic                        forward;
+  window_t                     stored;
+  window_t                     current;
+  logic        [   NEED_W-1:0] need;
+  logic signed [BALANCE_W-1:0] step;
+  logic                        counting;
+  logic        [   FILL_W-1:0] fill_next;
+  logic signed [BALANCE_W-1:0] balance_stored;
+  logic signed [BALANCE_W-1:0] balance_forward;
+  logic                        stale;
+  logic                        late;
+  logic                        empty_window;
+  logic                        enough;
 
   // A closing window is never longer than est_stale, and est_stale and
   // fold_spacing are far below 2^ELAPSED_W - 1, so the tests compare the raw
@@ -115,8 +160,8 @@ module cs_egress_window
 
   // The stage-1 observation writes its port's window at the end of this
   // cycle, so an observation of the same port takes that write instead.
-  assign forward = s1_valid_q && (s1_port_q == obs_i.port);
-  assign stored = window_q[obs_i.port];
+  assign forward = forward_q;
+  assign stored = read_q;
   assign current = forward ? written : stored;
 
   // Counting stops once q0 plus the observations reaches the top of the fill
@@ -129,11 +174,13 @@ module cs_egress_window
   assign enough = ({1'b0, current.fill} + (FILL_W + 1)'(counting)) >= (FILL_W + 1)'(need);
 
   // The balance and the time tests are formed for each window the
-  // observation can find, the stored one and the two that stage 1 can leave,
+  // observation can find, the one read and the two that stage 1 can leave,
   // and stage 1's decisions pick among the results. A window that stage 1
   // reopens has a fill of q0, which is never 2^32 - 1, so it always counts.
-  assign balance_stored = stored.balance + ((stored.fill != '1) ? step : '0);
-  assign balance_forward = reopen ? step : s1_balance_next_q + ((s1_fill_next_q != '1) ? step : '0);
+  assign balance_stored = counted(stored.balance, stored.fill != '1, obs_i.queued == '0);
+  assign balance_forward = reopen ? step : counted(
+      s1_balance_next_q, s1_fill_next_q != '1, obs_i.queued == '0
+  );
 
   always_comb begin
     if (!forward) begin
@@ -147,7 +194,39 @@ module cs_egress_window
     end
   end
 
-  assign empty_window = obs_i.t_ns <= current.start;
+  // The window length, the drained bytes and the empty-window test likewise
+  // are formed from each start the observation can find.
+  logic [ELAPSED_W-1:0] length_stored;
+  logic [ELAPSED_W-1:0] length_reopened;
+  logic [ELAPSED_W-1:0] length_kept;
+  logic [  DRAIN_W-1:0] delta_stored;
+  logic [  DRAIN_W-1:0] delta_reopened;
+  logic [  DRAIN_W-1:0] delta_kept;
+  logic [ELAPSED_W-1:0] length;
+  logic [  DRAIN_W-1:0] delta;
+
+  assign length_stored = gap(obs_i.t_ns, stored.start);
+  assign length_reopened = gap(obs_i.t_ns, s1_t_q);
+  assign length_kept = gap(obs_i.t_ns, s1_window_q.start);
+  assign delta_stored = obs_i.drained_bytes - stored.bytes;
+  assign delta_reopened = obs_i.drained_bytes - s1_bytes_q;
+  assign delta_kept = obs_i.drained_bytes - s1_window_q.bytes;
+
+  always_comb begin
+    if (!forward) begin
+      length       = length_stored;
+      delta        = delta_stored;
+      empty_window = obs_i.t_ns <= stored.start;
+    end else if (reopen) begin
+      length       = length_reopened;
+      delta        = delta_reopened;
+      empty_window = obs_i.t_ns <= s1_t_q;
+    end else begin
+      length       = length_kept;
+      delta        = delta_kept;
+      empty_window = obs_i.t_ns <= s1_window_q.start;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,8 +249,8 @@ module cs_egress_window
       s1_late_q         <= late;
       s1_empty_window_q <= empty_window;
       s1_enough_q       <= enough;
-      s1_length_q       <= gap(obs_i.t_ns, current.start);
-      s1_delta_q        <= obs_i.drained_bytes - current.bytes;
+      s1_length_q       <= length;
+      s1_delta_q        <= delta;
     end
   end
 
@@ -244,6 +323,22 @@ module cs_egress_window
       )) begin : g_width_check
     $error("cs_egress_window: ELAPSED_W must exceed the spacing fields");
   end
+
+  // The port comes a cycle ahead, and the window read then is the port's
+  // window now unless the stage-1 observation is of the same port.
+  port_ahead_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $past(
+      next_valid_i
+  ) && $past(
+      next_port_i
+  ) == obs_i.port)
+  else $error("observation without its port given ahead");
+
+  read_ahead_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |->
+      forward_q == (s1_valid_q && s1_port_q == obs_i.port)
+      && (forward_q || read_q == window_q[obs_i.port]))
+  else $error("window read ahead differs from the port's window");
 
   // The balance never exceeds the count of observations in the window.
   for (genvar p = 0; p < NUM_PORT_MAX; p++) begin : g_port_checks

@@ -40,6 +40,8 @@ module cs_evq
     output cs_r_issue_t                                  r_issue_o,
     output logic                                         e_valid_o,
     output cs_egress_obs_t                               e_obs_o,
+    output logic                                         e_next_valid_o,
+    output logic           [      PORT_W-1:0]            e_next_port_o,
     input  logic           [       CTX_W-1:0]            scrub_send_idx_i,
     input  logic           [      FLOW_W-1:0]            scrub_flow_idx_i,
     input  logic           [       CTX_W-1:0]            scrub_recv_idx_i,
@@ -596,6 +598,11 @@ module cs_evq
   assign egr_pop   = !egr_empty;
   assign e_valid_o = !egr_empty;
 
+  // The observation accepted now issues in the next cycle, so its port goes
+  // to the lane ahead, where it reads the port's window in this cycle.
+  assign e_next_valid_o = egr_push;
+  assign e_next_port_o  = egr_obs_i.port;
+
   always_comb begin
     e_obs_o               = '0;
     e_obs_o.port          = e_obs_q.port;
@@ -699,6 +706,10 @@ module cs_evq
   egress_never_waits_a :
   assert property (egr_count <= COUNT_W'(1))
   else $error("egress_obs waited in its queue");
+
+  egress_next_a :
+  assert property (e_valid_o |-> $past(e_next_valid_o) && $past(e_next_port_o) == e_obs_o.port)
+  else $error("egress issue without its port given ahead");
 
   egress_copy_a :
   assert property (!egr_empty |-> e_obs_q == egr_head)

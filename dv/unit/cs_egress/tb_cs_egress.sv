@@ -16,6 +16,8 @@ module tb_cs_egress;
   cs_param_t                                    params;
   logic           [NUM_PORT_MAX-1:0]            mark_en;
   logic           [NUM_PORT_MAX-1:0]            stamp_en;
+  logic                                         next_valid;
+  logic           [      PORT_W-1:0]            next_port;
   logic                                         in_valid;
   cs_egress_obs_t                               in_obs;
   logic                                         rsp_valid;
@@ -29,6 +31,8 @@ module tb_cs_egress;
       .params_i     (params),
       .mark_en_i    (mark_en),
       .stamp_en_i   (stamp_en),
+      .next_valid_i (next_valid),
+      .next_port_i  (next_port),
       .in_valid_i   (in_valid),
       .in_obs_i     (in_obs),
       .rsp_valid_o  (rsp_valid),
@@ -415,7 +419,7 @@ module tb_cs_egress;
     if (links[port].next_t < now_t) links[port].next_t = now_t;
   endtask
 
-  function automatic int next_port();
+  function automatic int next_link();
     int     port = -1;
     longint best = 0;
     for (int p = 0; p < NUM_PORT_MAX; p++) begin
@@ -426,6 +430,16 @@ module tb_cs_egress;
     end
     return port;
   endfunction
+
+  bit             ahead_valid;
+  cs_egress_obs_t ahead_obs;
+
+  task automatic ahead(cs_egress_obs_t obs);
+    ahead_valid = 1'b1;
+    ahead_obs   = obs;
+    next_valid <= 1'b1;
+    next_port  <= obs.port;
+  endtask
 
   task automatic drive_next();
     int                                port;
@@ -448,17 +462,22 @@ module tb_cs_egress;
     stamp_en <= next_stamp;
     stamp_history[cycle+1] = next_stamp;
 
+    // The lane takes the port of each observation a cycle ahead of issue,
+    // so the observation is drawn a cycle early and held here.
+    in_valid <= ahead_valid && rst_n;
+    in_obs   <= ahead_obs;
+    if (ahead_valid && rst_n) model_observe(ahead_obs, cycle + 1, next_mark_en);
+    ahead_valid = 1'b0;
+    next_valid <= 1'b0;
+
     if (rst_n && script.size() > 0) begin
       obs = script.pop_front();
       if (obs.t_ns > now_t) now_t = obs.t_ns;
-      in_valid <= 1'b1;
-      in_obs   <= obs;
-      model_observe(obs, cycle + 1, next_mark_en);
+      ahead(obs);
       return;
     end
-    port = next_port();
+    port = next_link();
     if (!rst_n || port < 0 || $urandom_range(99) >= issue_rate) begin
-      in_valid <= 1'b0;
       return;
     end
     if (links[port].next_t > now_t) now_t = links[port].next_t;
@@ -472,9 +491,7 @@ module tb_cs_egress;
         links[port].next_t += longint'(links[port].pause_ns);
       end
     end
-    in_valid <= 1'b1;
-    in_obs   <= obs;
-    model_observe(obs, cycle + 1, next_mark_en);
+    ahead(obs);
   endtask
 
   always @(posedge clk) begin
@@ -508,7 +525,7 @@ module tb_cs_egress;
 
   task automatic drain_lane();
     links_off();
-    while (script.size() > 0) wait_cycles(1);
+    while (script.size() > 0 || ahead_valid) wait_cycles(1);
     wait_cycles(LATENCY + 4);
     if (expected.size() != 0) fail("responses outstanding");
   endtask
@@ -796,6 +813,10 @@ module tb_cs_egress;
     stamp_en = '1;
     mark_enable_random = 1'b0;
     enables_on = 1'b0;
+    next_valid = 1'b0;
+    next_port = '0;
+    ahead_valid = 1'b0;
+    ahead_obs = '0;
     in_valid = 1'b0;
     in_obs = '0;
     for (int p = 0; p < NUM_PORT_MAX; p++) begin
