@@ -161,10 +161,13 @@ Step   Operation                                                            Widt
 =====  ===================================================================  ==========
 
 ``As * M`` is built from four partial products (16x16, 16x8, 16x16 and
-16x8), and ``32 * A / E ~= As * M * 2^-42``. The zero test of step 4 is the
-exact condition for ``32 * A / E < 1/2``, and it decides the case both
-ways, so ``rx_ece = 0`` always agrees with the compare that the idle test of
-later packets uses. The saturation never binds, because ``A <= 255 * E``.
+16x8), and ``32 * A / E ~= As * M * 2^-42``. The two 16x16 products are
+registered in carry-save form, as a sum and a carry word for each byte of
+the mantissa, and the rounding stage adds all the words in one sum. The zero
+test of step 4 is the exact condition for ``32 * A / E < 1/2``, and it
+decides the case both ways, so ``rx_ece = 0`` always agrees with the compare
+that the idle test of later packets uses. The saturation never binds,
+because ``A <= 255 * E``.
 
 For example, ``A = 3 * 2^24`` over ``E = 2^24`` gives ``e = 24``,
 ``As = 25,165,824`` and ``M = 2^24 - 1`` (the reciprocal clamps at a
@@ -209,22 +212,28 @@ Pipeline
 Stage  Work
 =====  ===============================================================================
 4      home of open, seeded and t_last, dt, E from the final t_start, error flags
-5      W from final positions, ``ecn * min(dt, W)``, the gap, ``E >= W`` and
-       ``E >= w_min`` tests, ``ceil(E / 64)``, start of ``recip24(E)`` and of the
-       partial products of ``b_target * E``
-6      window home (case, close, A, B, t_start, wmin, zero flags), start of
-       ``recip16(B)``
+5      W from final positions, ``ecn * min(dt, W)`` in carry-save form, the
+       gap, ``E >= W`` and ``E >= w_min`` tests, ``ceil(E / 64)``, start of
+       ``recip24(E)`` and of the partial products of ``b_target * E``
+6      window home (case, close, A, B, t_start, wmin, zero flags), the dwell
+       product summed into A, start of ``recip16(B)``
 7      ``As``, P summed
 8      P normalized to ``Pn``
 9      clamp limits of the resize
 10     ``Pn * M``, its shift decoded into a one-hot byte and bit
 11     W home: ``Wt`` shifted in two levels, quarter step and clamp
-12     ``As * M`` partial products
+12     ``As * M`` partial products, the 16x16 ones in carry-save form
 13     rx_ece home: sum and rounding of the mean
 14     write-back, fb_out and done
 =====  ===============================================================================
 
 Error records leave from stage 5.
+
+The dwell product ``ecn * min(dt, W)`` leaves stage 5 as two words, a sum and
+a carry, whose total is the product exactly. Its eight rows are reduced by
+four levels of three-input adders, with no carry chain. Stage 6 adds both
+words to A in one sum, so the only carry chain of the product is that of A.
+Stage 5 also registers whether the product is zero, for the zero flag of A.
 
 Hazards and forwarding
 ----------------------

@@ -94,6 +94,32 @@ module cs_rxest
     return cs_rrow_t'(bits);
   endfunction
 
+  // ecn * span as a sum word and a carry word, reduced from the eight rows
+  // by three-input adders in four levels with no carry chain. The two words
+  // add up to the product exactly, so neither reaches past PRODUCT_W bits.
+  function automatic logic [1:0][PRODUCT_W-1:0] carry_save(logic [ECN_W-1:0] mark,
+                                                           logic [WIN_W-1:0] span);
+    logic [PRODUCT_W-1:0] row[ECN_W];
+    logic [1:0][PRODUCT_W-1:0] a;
+    logic [1:0][PRODUCT_W-1:0] b;
+    logic [1:0][PRODUCT_W-1:0] c;
+    logic [1:0][PRODUCT_W-1:0] d;
+    for (int i = 0; i < ECN_W; i++) begin
+      row[i] = mark[i] ? PRODUCT_W'(span) << i : '0;
+    end
+    a = add3(row[0], row[1], row[2]);
+    b = add3(row[3], row[4], row[5]);
+    c = add3(a[0], a[1], b[0]);
+    d = add3(b[1], row[6], row[7]);
+    a = add3(c[0], c[1], d[0]);
+    return add3(a[0], a[1], d[1]);
+  endfunction
+
+  function automatic logic [1:0][PRODUCT_W-1:0] add3(
+      logic [PRODUCT_W-1:0] x, logic [PRODUCT_W-1:0] y, logic [PRODUCT_W-1:0] z);
+    return {((x & y) | (x & z) | (y & z)) << 1, x ^ y ^ z};
+  endfunction
+
   function automatic logic select_bit(logic own, logic [R_FWD:1] pick, logic [R_FWD:1] older);
     return (pick == '0) ? own : |(pick & older);
   endfunction
@@ -244,8 +270,8 @@ module cs_rxest
   /* verilator lint_on UNUSEDSIGNAL */
   logic [WIN_W-1:0] win_use;
   logic short_gap;
-  logic [PRODUCT_W-1:0] gap_product;
-  logic [PRODUCT_W-1:0] win_product;
+  logic [1:0][PRODUCT_W-1:0] gap_product;
+  logic [1:0][PRODUCT_W-1:0] win_product;
   logic [ECN_W-1:0] dwell_ecn;
 
   // Only a final W may decide a packet. A non-final one belongs to a close
@@ -258,11 +284,15 @@ module cs_rxest
 
   assign dwell_ecn = issue_q[DWELL].ecn;
   assign short_gap = (since_last_q[T_W-1:WIN_W] == '0) && (since_last_q[WIN_W-1:0] <= win_use);
-  assign gap_product = dwell_ecn * since_last_q[WIN_W-1:0];
-  assign win_product = dwell_ecn * win_use;
+  // The dwell product leaves this stage in carry-save form, and its carry
+  // chain is the one of the sum of A in stage 6. A product resolved here
+  // misses the clock.
+  assign gap_product = carry_save(dwell_ecn, since_last_q[WIN_W-1:0]);
+  assign win_product = carry_save(dwell_ecn, win_use);
 
   logic [WIN_W-1:0] win_use_q;
-  logic [PRODUCT_W-1:0] dwell_product_q;
+  logic [1:0][PRODUCT_W-1:0] dwell_product_q;
+  logic dwell_zero_q;
   logic gap_q;
   logic late_q;
   logic past_floor_q;
@@ -272,6 +302,8 @@ module cs_rxest
     if (valid_q[DWELL]) begin
       win_use_q <= win_use;
       dwell_product_q <= short_gap ? gap_product : win_product;
+      dwell_zero_q <= (dwell_ecn == '0)
+          || (short_gap ? (since_last_q[WIN_W-1:0] == '0) : (win_use == '0));
       gap_q <= since_last_q > (T_W'(win_use) << params_i.gap_shift);
       late_q <= elapsed_q >= ELAPSED_W'(win_use);
       past_floor_q <= elapsed_q >= ELAPSED_W'(params_i.w_min);
@@ -334,7 +366,7 @@ module cs_rxest
   assign bytes_sum = {1'b0, home_row.bytes} + (RX_BYTES_W + 1)'(home_issue.bytes);
   assign bytes_acc = bytes_sum[RX_BYTES_W] ? '1 : bytes_sum[RX_BYTES_W-1:0];
   assign enough_bytes = bytes_sum >= (RX_BYTES_W + 1)'({params_i.b_target, 1'b0});
-  assign integ_acc = home_row.integ + INTEG_W'(dwell_product_q);
+  assign integ_acc = home_row.integ + INTEG_W'(dwell_product_q[0]) + INTEG_W'(dwell_product_q[1]);
   assign cap_acc = min_code(home_row.state.wmin, home_issue.cap8);
 
   // The window tests of stage 5 used the elapsed time since the t_start
@@ -345,8 +377,8 @@ module cs_rxest
       && (late_q || (past_floor_q && enough_bytes));
 
   // ece rounds to 0 exactly when 64 * A < elapsed
-  assign quiet_close = ({1'b0, home_row.integ} + (INTEG_W + 1)'(dwell_product_q))
-      < (INTEG_W + 1)'(quota_q);
+  assign quiet_close = ({1'b0, home_row.integ} + (INTEG_W + 1)'(dwell_product_q[0])
+      + (INTEG_W + 1)'(dwell_product_q[1])) < (INTEG_W + 1)'(quota_q);
 
   always_comb begin
     window_next = row_q[WINDOW_HOME];
@@ -384,7 +416,7 @@ module cs_rxest
       window_next.integ = integ_acc;
       window_next.bytes = bytes_acc;
       window_next.state.wmin = cap_acc;
-      integ_zero_next = integ_zero_in && (dwell_product_q == '0);
+      integ_zero_next = integ_zero_in && dwell_zero_q;
     end
   end
 
@@ -609,6 +641,14 @@ module cs_rxest
       wb_valid_o && params_i.w_min <= params_i.w_max
       |-> wb_row_o.win >= params_i.w_min && wb_row_o.win <= params_i.w_max)
   else $error("written window outside its bounds");
+
+  dwell_product_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[DWELL] |->
+      (PRODUCT_W + 1)'(gap_product[0]) + (PRODUCT_W + 1)'(gap_product[1])
+      == (PRODUCT_W + 1)'(dwell_ecn) * (PRODUCT_W + 1)'(since_last_q[WIN_W-1:0])
+      && (PRODUCT_W + 1)'(win_product[0]) + (PRODUCT_W + 1)'(win_product[1])
+      == (PRODUCT_W + 1)'(dwell_ecn) * (PRODUCT_W + 1)'(win_use))
+  else $error("carry-save dwell product differs from the product");
 
   ece_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -105,13 +105,45 @@ module cs_rxest_mean
     zero_q     <= {zero_q[LATENCY-1:SCALE_STAGE+1], zero_i};
   end
 
-  // Partial products of the scaled A and the mantissa
+  // value * 8-bit digit as a sum word and a carry word, from eight rows
+  // reduced by three-input adders in four levels. The two words add up to
+  // the product exactly, so neither reaches past DIGIT_PRODUCT_W bits.
+  localparam int unsigned DIGIT_W = 8;
+  localparam int unsigned DIGIT_PRODUCT_W = HALF_W + DIGIT_W;
+
+  function automatic logic [1:0][DIGIT_PRODUCT_W-1:0] add3(
+      logic [DIGIT_PRODUCT_W-1:0] x, logic [DIGIT_PRODUCT_W-1:0] y, logic [DIGIT_PRODUCT_W-1:0] z);
+    return {((x & y) | (x & z) | (y & z)) << 1, x ^ y ^ z};
+  endfunction
+
+  function automatic logic [1:0][DIGIT_PRODUCT_W-1:0] carry_save(logic [DIGIT_W-1:0] digit,
+                                                                 logic [HALF_W-1:0] value);
+    logic [DIGIT_PRODUCT_W-1:0] row[DIGIT_W];
+    logic [1:0][DIGIT_PRODUCT_W-1:0] a;
+    logic [1:0][DIGIT_PRODUCT_W-1:0] b;
+    logic [1:0][DIGIT_PRODUCT_W-1:0] c;
+    logic [1:0][DIGIT_PRODUCT_W-1:0] d;
+    for (int i = 0; i < DIGIT_W; i++) begin
+      row[i] = digit[i] ? DIGIT_PRODUCT_W'(value) << i : '0;
+    end
+    a = add3(row[0], row[1], row[2]);
+    b = add3(row[3], row[4], row[5]);
+    c = add3(a[0], a[1], b[0]);
+    d = add3(b[1], row[6], row[7]);
+    a = add3(c[0], c[1], d[0]);
+    return add3(a[0], a[1], d[1]);
+  endfunction
+
+  // Partial products of the scaled A and the mantissa. The two 16x16 ones
+  // leave in carry-save form, one pair of words per mantissa byte, because
+  // a resolved 16x16 product misses the clock behind the reciprocal. The
+  // rounding stage adds all the words in one sum.
   logic [HALF_W-1:0] scaled_high;
   logic [HALF_W-1:0] scaled_low;
   logic [HALF_W-1:0] mant_high;
   logic [LOW_W-1:0] mant_low;
-  logic [2*HALF_W-1:0] high_high_q;
-  logic [2*HALF_W-1:0] low_high_q;
+  logic [3:0][DIGIT_PRODUCT_W-1:0] high_high_q;
+  logic [3:0][DIGIT_PRODUCT_W-1:0] low_high_q;
   logic [HALF_W+LOW_W-1:0] high_low_q;
   logic [HALF_W+LOW_W-1:0] low_low_q;
   logic elapsed_zero_q;
@@ -122,8 +154,14 @@ module cs_rxest_mean
   assign mant_low = recip_mant[LOW_W-1:0];
 
   always_ff @(posedge clk_i) begin
-    high_high_q <= scaled_high * mant_high;
-    low_high_q <= scaled_low * mant_high;
+    high_high_q <= {
+      carry_save(mant_high[HALF_W-1-:DIGIT_W], scaled_high),
+      carry_save(mant_high[DIGIT_W-1:0], scaled_high)
+    };
+    low_high_q <= {
+      carry_save(mant_high[HALF_W-1-:DIGIT_W], scaled_low),
+      carry_save(mant_high[DIGIT_W-1:0], scaled_low)
+    };
     high_low_q <= scaled_high * mant_low;
     low_low_q <= scaled_low * mant_low;
     elapsed_zero_q <= recip_zero;
@@ -135,9 +173,15 @@ module cs_rxest_mean
   logic [ PRODUCT_W-1:0] product;
   logic [QUOTIENT_W-1:0] rounded;
 
-  assign product = (PRODUCT_W'(high_high_q) << (HALF_W + LOW_W))
+  assign product = (PRODUCT_W'(high_high_q[0]) << (HALF_W + LOW_W))
+      + (PRODUCT_W'(high_high_q[1]) << (HALF_W + LOW_W))
+      + (PRODUCT_W'(high_high_q[2]) << (HALF_W + LOW_W + DIGIT_W))
+      + (PRODUCT_W'(high_high_q[3]) << (HALF_W + LOW_W + DIGIT_W))
       + (PRODUCT_W'(high_low_q) << HALF_W)
-      + (PRODUCT_W'(low_high_q) << LOW_W)
+      + (PRODUCT_W'(low_high_q[0]) << LOW_W)
+      + (PRODUCT_W'(low_high_q[1]) << LOW_W)
+      + (PRODUCT_W'(low_high_q[2]) << (LOW_W + DIGIT_W))
+      + (PRODUCT_W'(low_high_q[3]) << (LOW_W + DIGIT_W))
       + PRODUCT_W'(low_low_q);
   assign rounded = QUOTIENT_W'(({1'b0, product} + HALF_LSB) >> PRODUCT_POINT);
 
@@ -161,6 +205,32 @@ module cs_rxest_mean
       exponent, RECIP_LATENCY
   ))
   else $error("reciprocal exponent differs from the local normalize");
+
+  // The carry-save words add up to the products of the registered operands.
+  logic [HALF_W-1:0] scaled_high_q;
+  logic [HALF_W-1:0] scaled_low_q;
+  logic [HALF_W-1:0] mant_high_q;
+
+  always_ff @(posedge clk_i) begin
+    scaled_high_q <= scaled_high;
+    scaled_low_q  <= scaled_low;
+    mant_high_q   <= mant_high;
+  end
+
+  function automatic logic [2*HALF_W:0] total(logic [3:0][DIGIT_PRODUCT_W-1:0] words);
+    return ((2 * HALF_W + 1)'(words[0]) + (2 * HALF_W + 1)'(words[1]))
+        + (((2 * HALF_W + 1)'(words[2]) + (2 * HALF_W + 1)'(words[3])) << DIGIT_W);
+  endfunction
+
+  partial_products_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {scaled_high_q, scaled_low_q, mant_high_q}
+  ) |-> total(
+      high_high_q
+  ) == (2 * HALF_W + 1)'(scaled_high_q * mant_high_q) && total(
+      low_high_q
+  ) == (2 * HALF_W + 1)'(scaled_low_q * mant_high_q))
+  else $error("carry-save partial products differ from the products");
 
   recip_timing_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> ##RECIP_LATENCY recip_valid)
