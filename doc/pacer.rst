@@ -21,8 +21,9 @@ Stages
 =====  =================================================================
 Stage  Work
 =====  =================================================================
-10     rate in bytes per ns, dt clipped, reciprocal of r' started (4 cycles)
-11     increment r_in * dt, idle-credit burst, their difference and compares
+10     partial products of ``r_ns * dt`` and ``r_ns * idle_cap``, reciprocal
+       of r' started (4 cycles)
+11     ``inc`` and ``burst`` summed from the partial products
 12     home of V: plain advance, idle credit, reset by CTX_OPEN
 13     home of F and the binding, lead s - V, sender row written back
 14     lead normalized to 16 bits, 10^9 folded into 1/r'
@@ -86,12 +87,34 @@ another aggregate never changes whether F is valid for this one, so stage 12
 takes F from positions 14 to 27 and treats a join at position 13 as "F reads
 as V".
 
-The whole step is one cycle. Stage 11 forms ``inc``, ``burst``,
-``inc - burst`` and the two compares ``inc > burst`` and ``inc < burst``
-side by side. Stage 12 forms ``V + inc``, ``V + burst``,
-``F + burst`` and the sign of ``F - V - (inc - burst)`` in parallel and
-selects one of them, so ``V + min(burst, inc)`` is a choice between two
-sums rather than a sum behind a choice.
+The whole step is one cycle. Stage 12 forms ``V + inc``, ``V + burst``,
+``F + burst``, the sign of ``F - V - inc + burst`` and the two compares
+``inc > burst`` and ``inc < burst`` in parallel and selects one of them, so
+``V + min(burst, inc)`` is a choice between two sums rather than a sum
+behind a choice. The compares read only registers and run beside the
+forwarding mux of V.
+
+The two products are too deep for one cycle behind the scaling of r_in, so
+the scaling runs in cs_rate beside the rate loop and ``r_ns`` and the clipped
+``dt`` arrive with the operation at stage 10. A stepping operation takes r_in
+at loop entry (stage 6), and cs_rate scales it over stages 7 and 8. Any
+other operation takes r_in at loop exit from the nearest older operation of
+the aggregate. When that one is at least four positions ahead, r_in is the
+same value that loop entry saw, which is already scaled. When it is one to
+three positions ahead (10 to 12 at stage 9), cs_rate takes the scaled r' of
+that operation, formed from its own r' as it left the loop. The scaled r'
+at position 10 is computed in the same cycle. This case (a send right behind
+a stepping fb_in) is what the scaling at stage 9 must still fit.
+
+Stage 10 cuts ``r_ns * dt`` into four products of the halves of both
+operands and ``r_ns * idle_cap`` into two, and stage 11 adds the parts. The
+record carries ``r_ns`` three times and ``dt`` twice, and the pacer keeps two
+copies of ``idle_cap``, so that no register bit drives more than about 32
+partial-product rows. The copies of ``idle_cap`` lag the parameter set by a
+cycle, which is safe because a set is swapped only after the lanes drain.
+The forwarding picks of stages 12, 13 and 17 are registered a stage early,
+with one copy per word (or half word) of the field they select, and the wait
+places of stage 16 have one copy per half of the placed bits.
 
 Finish tag and binding
 ----------------------

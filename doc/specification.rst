@@ -156,8 +156,12 @@ Stage  Unit        Work
 4      cs_rate     record signals and capacity, seed, step decision, ages
 5      cs_rate     elapsed times in seconds, growth p, additive terms
 6-9    cs_rate     rate loop: cut coefficients (6), products and staleness
-                   (7), sum (8), washout and clamp (9); r' leaves stage 9
-10-11  cs_pacer    V increment r * dt, reciprocal of r' started
+                   (7), sum (8), washout and clamp (9); r' leaves stage 9.
+                   Beside it r_in is scaled to bytes per ns (7 and 8, or at
+                   9 for an older operation at positions 10 to 12)
+10     cs_pacer    partial products of the V increment r_in * dt and of the
+                   idle burst, reciprocal of r' started
+11     cs_pacer    increment and burst summed
 12     cs_pacer    V home stage (plain, idle-credit or seed)
 13     cs_pacer    s, F and lead; sender row written back
 14     cs_pacer    normalize lead
@@ -323,7 +327,12 @@ The rate loop
 The V increment
   The increment r_in * dt of stages 10 and 11 uses the rate in force before
   the operation's own step (r_in) and ``dt = elapsed(t, t_send)``, with t_send
-  taken at stage 4. V is then selected at stage 12 from V + increment and the
+  taken at stage 4. cs_rate hands r_in on already scaled to bytes per ns
+  (:doc:`pacer`). The scaled value follows the same picks as r_in itself:
+  loop entry (positions 10 to 16 at stage 6) for a stepping operation, and
+  for any other operation loop exit, where positions 10 to 12 supply the
+  scaled r' of that older operation and farther ones the value scaled at
+  entry. V is then selected at stage 12 from V + increment and the
   idle-credit candidates, with V from positions 13 to 22. The idle-credit
   branch (dt above the idle cap) reads the flow's F. An older send of the same
   context is at least four positions ahead, because the idle cap is above the

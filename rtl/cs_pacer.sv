@@ -1,7 +1,7 @@
 // SFQ pacer of the send lane, stages 10 to 18.
-// Stages 10 and 11 form the virtual-clock increment and the idle-credit burst,
-// and stage 12 selects the new V, so V moves in one cycle like any forwarded
-// field. Stage 13 applies the flow's binding and finish tag and yields the
+// Stages 10 and 11 form the virtual-clock increment and the idle-credit burst
+// from r_in in bytes per ns, which cs_rate hands on, and stage 12 selects the
+// new V, so V moves in one cycle like any forwarded field. Stage 13 applies the flow's binding and finish tag and yields the
 // lead s - V. The wait lead / r' comes from the reciprocal of r', started at
 // stage 10, and stage 17 clamps the deadline to the flow's last one.
 module cs_pacer
@@ -46,12 +46,15 @@ module cs_pacer
 );
 
   // Virtual-clock formats
-  localparam int unsigned DT_W = 40;  // dt clipped to 2^40 - 1 ns
-  localparam int unsigned INV_NS_W = 31;
-  localparam int unsigned RATE_NS_SHIFT = 24;
-  localparam int unsigned RATE_NS_W = RATE_W + INV_NS_W - RATE_NS_SHIFT;  // B/ns, LSB 2^-52
+  localparam int unsigned DT_W = SEND_DT_W;
   localparam int unsigned SERVICE_SHIFT = 44;  // B/ns * ns to 56.8 bytes
   localparam int unsigned IDLE_W = $bits(params_i.idle_cap);
+  localparam int unsigned RATE_LOW_W = (RATE_NS_W + 1) / 2;
+  localparam int unsigned RATE_HIGH_W = RATE_NS_W - RATE_LOW_W;
+  localparam int unsigned DT_LOW_W = DT_W / 2;
+  localparam int unsigned DT_HIGH_W = DT_W - DT_LOW_W;
+  localparam int unsigned INC_PART_W = RATE_LOW_W + DT_HIGH_W;
+  localparam int unsigned SERVICE_PART_W = RATE_LOW_W + IDLE_W;
   localparam int unsigned BYTE_FRAC_W = VT_FRAC_W;
 
   // Wait formats
@@ -72,11 +75,9 @@ module cs_pacer
   localparam int unsigned COARSE_N = (SHIFT_HIGH - SHIFT_LOW) / FINE_N + 1;
   localparam int unsigned FINE_PLACED_W = WAIT_PRODUCT_W + FINE_N - 1;
 
-  localparam logic [INV_NS_W-1:0] NS_TO_SECS = INV_NS_W'(INV_NS);
   // round(10^9 / 2^14)
   localparam logic [MANT_W-1:0] GIGA = MANT_W'(61035);
   localparam logic [T_W-1:0] TIME_MAX = '1;
-  localparam logic [DT_W-1:0] DT_MAX = '1;
 
   // Nearest older operation of the same row among the set match bits
   function automatic logic [S_FWD_SEND:1] nearest_send(logic [S_FWD_SEND:1] match);
@@ -85,6 +86,29 @@ module cs_pacer
 
   function automatic logic [S_FWD_FLOW:1] nearest_flow(logic [S_FWD_FLOW:1] match);
     return match & (~match + 1'b1);
+  endfunction
+
+  // One-hot picks with bit 0 for the merged row. Each home stage keeps one
+  // copy of its pick per word (or half word) of the field, because a single
+  // select bit would drive every bit of the row.
+  function automatic logic [S_FWD_SEND:0] pick_send(logic [S_FWD_SEND:1] match);
+    return {nearest_send(match), match == '0};
+  endfunction
+
+  function automatic logic [S_FWD_FLOW:0] pick_flow(logic [S_FWD_FLOW:1] match);
+    return {nearest_flow(match), match == '0};
+  endfunction
+
+  function automatic logic [FROW_W-1:0] word_mask(logic [FROW_WORDS-1:0] select);
+    logic [FROW_W-1:0] mask;
+    for (int word = 0; word < FROW_WORDS; word++) begin
+      mask[WORD_W*word+:WORD_W] = {WORD_W{select[word]}};
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [WORD_W-1:0] half_mask(logic [1:0] select);
+    return {{(WORD_W / 2) {select[1]}}, {(WORD_W / 2) {select[0]}}};
   endfunction
 
   // F is ahead of V when (F - V) mod 2^64 is below 2^63
@@ -134,23 +158,57 @@ module cs_pacer
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 10: rate in bytes per ns, reciprocal of r'
+  // Stage 10: partial products of the increment and the burst, reciprocal
   // ---------------------------------------------------------------------------
 
-  // The product is below 2^85, so the rate in B/ns fits in 61 bits.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [RATE_W+INV_NS_W-1:0] rate_scaled;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [RATE_NS_W-1:0] rate_ns_q;
-  logic [DT_W-1:0] dt_clipped_q;
+  // r_in and dt arrive scaled and clipped from cs_rate. Each product is cut
+  // into quarters (or halves) by the halves of its operands, and every copy of
+  // an operand feeds at most two of them. Stage 11 adds the parts.
+  logic [RATE_LOW_W-1:0] rate_low;
+  logic [RATE_HIGH_W-1:0] rate_high;
+  logic [RATE_LOW_W-1:0] rate_copy_low;
+  logic [RATE_HIGH_W-1:0] rate_copy_high;
+  logic [RATE_LOW_W-1:0] rate_idle_low;
+  logic [RATE_HIGH_W-1:0] rate_idle_high;
+  logic [DT_LOW_W-1:0] dt_low;
+  logic [DT_HIGH_W-1:0] dt_high;
+  logic [DT_LOW_W-1:0] dt_copy_low;
+  logic [DT_HIGH_W-1:0] dt_copy_high;
 
-  assign rate_scaled = (RATE_W + INV_NS_W)'(in_op_i.r_in) * (RATE_W + INV_NS_W)'(NS_TO_SECS);
+  assign {rate_high, rate_low} = in_op_i.rate_ns;
+  assign {rate_copy_high, rate_copy_low} = in_op_i.rate_ns_copy[0];
+  assign {rate_idle_high, rate_idle_low} = in_op_i.rate_ns_copy[1];
+  assign {dt_high, dt_low} = in_op_i.dt_clipped;
+  assign {dt_copy_high, dt_copy_low} = in_op_i.dt_clipped_copy;
+
+  // Private copies of idle_cap keep the parameter register's fan-out off the
+  // products. They lag by a cycle, which is safe because a parameter set is
+  // swapped only after the lanes have drained.
+  logic [IDLE_W-1:0] idle_cap_q;
+  logic [IDLE_W-1:0] idle_cap_copy_q;
+
+  always_ff @(posedge clk_i) begin
+    idle_cap_q <= params_i.idle_cap;
+    idle_cap_copy_q <= params_i.idle_cap;
+  end
+
+  // Parts named by the halves of r_in and dt they multiply
+  logic [INC_PART_W-1:0] increment_ll_q;
+  logic [INC_PART_W-1:0] increment_lh_q;
+  logic [INC_PART_W-1:0] increment_hl_q;
+  logic [INC_PART_W-1:0] increment_hh_q;
+  logic [SERVICE_PART_W-1:0] service_low_q;
+  logic [SERVICE_PART_W-1:0] service_high_q;
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
       op11_q <= in_op_i;
-      rate_ns_q <= rate_scaled[RATE_NS_SHIFT+:RATE_NS_W];
-      dt_clipped_q <= (in_op_i.dt_send[T_W-1:DT_W] != '0) ? DT_MAX : in_op_i.dt_send[DT_W-1:0];
+      increment_ll_q <= INC_PART_W'(rate_low) * INC_PART_W'(dt_low);
+      increment_hl_q <= INC_PART_W'(rate_high) * INC_PART_W'(dt_copy_low);
+      increment_lh_q <= INC_PART_W'(rate_copy_low) * INC_PART_W'(dt_high);
+      increment_hh_q <= INC_PART_W'(rate_copy_high) * INC_PART_W'(dt_copy_high);
+      service_low_q <= SERVICE_PART_W'(rate_idle_low) * SERVICE_PART_W'(idle_cap_q);
+      service_high_q <= SERVICE_PART_W'(rate_idle_high) * SERVICE_PART_W'(idle_cap_copy_q);
     end
   end
 
@@ -189,29 +247,36 @@ module cs_pacer
 
   logic [VT_W-1:0] increment_q;
   logic [VT_W-1:0] burst_q;
-  logic [VT_W-1:0] margin_q;
-  logic margin_positive_q;
-  logic increment_short_q;
   logic idle_q;
 
-  assign increment_full = (RATE_NS_W + DT_W)'(rate_ns_q) * (RATE_NS_W + DT_W)'(dt_clipped_q);
-  assign service_full = (RATE_NS_W + IDLE_W)'(rate_ns_q) * (RATE_NS_W + IDLE_W)'(params_i.idle_cap);
+  assign increment_full = (RATE_NS_W + DT_W)'(increment_ll_q)
+      + ((RATE_NS_W + DT_W)'(increment_hl_q) << RATE_LOW_W)
+      + ((RATE_NS_W + DT_W)'(increment_lh_q) << DT_LOW_W)
+      + ((RATE_NS_W + DT_W)'(increment_hh_q) << (RATE_LOW_W + DT_LOW_W));
+  assign service_full = (RATE_NS_W + IDLE_W)'(service_low_q)
+      + ((RATE_NS_W + IDLE_W)'(service_high_q) << RATE_LOW_W);
   assign increment = VT_W'(increment_full >> SERVICE_SHIFT);
   assign service = VT_W'(service_full >> SERVICE_SHIFT);
   assign packet = VT_W'(op11_q.issue.bytes) << BYTE_FRAC_W;
+
   assign burst = (service > packet) ? service : packet;
 
-  // The two compares run beside the difference, so that stage 12 selects
-  // between V + inc and V + burst instead of adding the smaller of them.
+  // Forwarding picks of stage 12, one stage early
+  logic [S_FWD_SEND:0] vt_pick_q[2];
+  logic [S_FWD_FLOW:0] idle_pick_q[FROW_WORDS];
+
   always_ff @(posedge clk_i) begin
     if (valid_q[S_VINC+1]) begin
       op12_q <= op11_q;
       increment_q <= increment;
       burst_q <= burst;
-      margin_q <= increment - burst;
-      margin_positive_q <= increment > burst;
-      increment_short_q <= increment < burst;
-      idle_q <= op11_q.dt_send > T_W'(params_i.idle_cap);
+      idle_q <= op11_q.dt_send > T_W'(idle_cap_q);
+      for (int copy = 0; copy < 2; copy++) begin
+        vt_pick_q[copy] <= pick_send(op11_q.match_send);
+      end
+      for (int copy = 0; copy < FROW_WORDS; copy++) begin
+        idle_pick_q[copy] <= pick_flow({op11_q.match_flow[S_FWD_FLOW:2], 1'b0});
+      end
     end
   end
 
@@ -219,28 +284,21 @@ module cs_pacer
   // Stage 12: home of V
   // ---------------------------------------------------------------------------
 
-  logic [S_FWD_SEND:1] vt_pick;
-  logic [VT_W-1:0] vt_forward;
   logic [VT_W-1:0] vt_old;
 
-  assign vt_pick = nearest_send(op12_q.match_send);
-
   always_comb begin
-    vt_forward = '0;
+    vt_old = op12_q.srow.vt & half_mask({vt_pick_q[1][0], vt_pick_q[0][0]});
     for (int k = 1; k <= S_FWD_SEND; k++) begin
-      vt_forward |= send_view_i[S_VHOME+k].vt & {VT_W{vt_pick[k]}};
+      vt_old |= send_view_i[S_VHOME+k].vt & half_mask({vt_pick_q[1][k], vt_pick_q[0][k]});
     end
   end
-
-  assign vt_old = (vt_pick != '0) ? vt_forward : op12_q.srow.vt;
 
   // The idle branch reads the flow's F one stage before its home. Positions
   // 14 and up are final. The operation at position 13 can only be a FLOW_JOIN
   // or a send of another aggregate, because a same-aggregate send that old
   // is held at issue. A join leaves F reading as V for this aggregate, and
   // such a send leaves this aggregate's view of the binding as it was.
-  logic [S_FWD_FLOW:1] idle_pick;
-  logic [FROW_W-1:0] idle_forward;
+  logic [FROW_W-1:0] idle_any;
   // The last deadline is not final here and not needed.
   /* verilator lint_off UNUSEDSIGNAL */
   cs_frow_t idle_row;
@@ -249,6 +307,8 @@ module cs_pacer
   logic finish_valid;
   logic finish_ahead;
   logic [VT_W-1:0] finish;
+  logic margin_positive;
+  logic increment_short;
   logic [VT_W-1:0] past_margin;
   logic [VT_W-1:0] plain_vt;
   logic [VT_W-1:0] credit_vt;
@@ -256,16 +316,17 @@ module cs_pacer
   logic [VT_W-1:0] short_vt;
   logic [VT_W-1:0] vt_new;
 
-  assign idle_pick = nearest_flow({op12_q.match_flow[S_FWD_FLOW:2], 1'b0});
-
   always_comb begin
-    idle_forward = '0;
+    logic [FROW_WORDS-1:0] select;
+    for (int copy = 0; copy < FROW_WORDS; copy++) select[copy] = idle_pick_q[copy][0];
+    idle_any = op12_q.frow & word_mask(select);
     for (int k = 2; k <= S_FWD_FLOW; k++) begin
-      idle_forward |= flow_view_i[S_VHOME+k] & {FROW_W{idle_pick[k]}};
+      for (int copy = 0; copy < FROW_WORDS; copy++) select[copy] = idle_pick_q[copy][k];
+      idle_any |= flow_view_i[S_VHOME+k] & word_mask(select);
     end
   end
 
-  assign idle_row = (idle_pick != '0) ? cs_frow_t'(idle_forward) : op12_q.frow;
+  assign idle_row = cs_frow_t'(idle_any);
   assign joined_ahead = op12_q.match_flow[1] && valid_q[S_FHOME]
       && op13_q.issue.op == SOP_JOIN && op13_q.srow.cfg.open;
   assign finish_valid = !joined_ahead && idle_row.binding.bound && !idle_row.binding.lost
@@ -274,12 +335,15 @@ module cs_pacer
   assign finish = idle_row.finish;
   assign finish_ahead = finish_valid && ahead(finish, vt_old);
 
-  // Candidates, formed in parallel
-  assign past_margin = finish - vt_old - margin_q;
+  // Candidates, formed in parallel. The compares of inc and burst read only
+  // registers, so they run beside the forwarding mux of V.
+  assign margin_positive = increment_q > burst_q;
+  assign increment_short = increment_q < burst_q;
+  assign past_margin = finish - vt_old - increment_q + burst_q;
   assign plain_vt = vt_old + increment_q;
   assign credit_vt = finish + burst_q;
   assign burst_vt = vt_old + burst_q;
-  assign short_vt = increment_short_q ? plain_vt : burst_vt;
+  assign short_vt = increment_short ? plain_vt : burst_vt;
 
   always_comb begin
     vt_new = vt_old;
@@ -290,7 +354,7 @@ module cs_pacer
         vt_new = plain_vt;
       end else if (!finish_ahead) begin
         vt_new = short_vt;
-      end else if (margin_positive_q && past_margin[VT_W-1]) begin
+      end else if (margin_positive && past_margin[VT_W-1]) begin
         vt_new = credit_vt;
       end else begin
         vt_new = plain_vt;
@@ -298,10 +362,15 @@ module cs_pacer
     end
   end
 
+  logic [S_FWD_FLOW:0] flow_pick_q[FROW_WORDS];
+
   always_ff @(posedge clk_i) begin
     if (valid_q[S_VHOME]) begin
       op13_q <= op12_q;
       op13_q.srow.vt <= vt_new;
+      for (int copy = 0; copy < FROW_WORDS; copy++) begin
+        flow_pick_q[copy] <= pick_flow(op12_q.match_flow);
+      end
     end
   end
 
@@ -309,8 +378,7 @@ module cs_pacer
   // Stage 13: home of F and the binding, sender row written back
   // ---------------------------------------------------------------------------
 
-  logic [S_FWD_FLOW:1] flow_pick;
-  logic [FROW_W-1:0] flow_forward;
+  logic [FROW_W-1:0] flow_any;
   cs_frow_t flow_old;
   logic [VT_W-1:0] vt;
   logic [VT_W-1:0] tag;
@@ -328,16 +396,17 @@ module cs_pacer
   /* verilator lint_on UNUSEDSIGNAL */
   late_t late13;
 
-  assign flow_pick = nearest_flow(op13_q.match_flow);
-
   always_comb begin
-    flow_forward = '0;
+    logic [FROW_WORDS-1:0] select;
+    for (int copy = 0; copy < FROW_WORDS; copy++) select[copy] = flow_pick_q[copy][0];
+    flow_any = op13_q.frow & word_mask(select);
     for (int k = 1; k <= S_FWD_FLOW; k++) begin
-      flow_forward |= flow_view_i[S_FHOME+k] & {FROW_W{flow_pick[k]}};
+      for (int copy = 0; copy < FROW_WORDS; copy++) select[copy] = flow_pick_q[copy][k];
+      flow_any |= flow_view_i[S_FHOME+k] & word_mask(select);
     end
   end
 
-  assign flow_old = (flow_pick != '0) ? cs_frow_t'(flow_forward) : op13_q.frow;
+  assign flow_old = cs_frow_t'(flow_any);
   assign vt = op13_q.srow.vt;
   assign config_now = op13_q.srow.cfg;
   assign is_send = op13_q.issue.op == SOP_SEND;
@@ -514,17 +583,18 @@ module cs_pacer
     end
   end
 
+  // Two copies of each place, one for each half of the bits it selects
   logic [WAIT_PRODUCT_W-1:0] wait_product_q;
-  logic [COARSE_N-1:0] place_byte_q;
-  logic [FINE_N-1:0] place_bit_q;
+  logic [COARSE_N-1:0] place_byte_q[2];
+  logic [FINE_N-1:0] place_bit_q[2];
   logic wait_over_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[S_FHOME+2]) begin
       late_q[S_FHOME+3] <= late_q[S_FHOME+2];
       wait_product_q <= WAIT_PRODUCT_W'(lead_mant_q) * WAIT_PRODUCT_W'(factor_q);
-      place_byte_q <= place_byte;
-      place_bit_q <= place_bit;
+      place_byte_q <= '{place_byte, place_byte};
+      place_bit_q <= '{place_bit, place_bit};
       wait_over_q <= !lead_zero_q && (rate_zero_q || wait_shift > SHIFT_W'(SHIFT_HIGH));
     end
   end
@@ -541,35 +611,46 @@ module cs_pacer
   /* verilator lint_on UNUSEDSIGNAL */
   logic [T_W-1:0] wait_ns;
   logic wait_round;
-  logic [T_W:0] deadline_sum;
+  // The low bit only carries the rounding into the sum.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [T_W+1:0] deadline_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     fine_placed = '0;
     for (int position = 0; position < FINE_N; position++) begin
       fine_placed |= (FINE_PLACED_W'(wait_product_q) << position)
-          & {FINE_PLACED_W{place_bit_q[position]}};
+          & {{(FINE_PLACED_W - FINE_PLACED_W / 2) {place_bit_q[1][position]}},
+             {(FINE_PLACED_W / 2) {place_bit_q[0][position]}}};
     end
     placed = '0;
     for (int position = 0; position < COARSE_N; position++) begin
-      placed |= (PLACE_W'(fine_placed) << (FINE_N * position)) & {PLACE_W{place_byte_q[position]}};
+      placed |= (PLACE_W'(fine_placed) << (FINE_N * position))
+          & {{(PLACE_W - PLACE_W / 2) {place_byte_q[1][position]}},
+             {(PLACE_W / 2) {place_byte_q[0][position]}}};
     end
   end
 
   assign wait_ns = placed[-SHIFT_LOW+:T_W];
   assign wait_round = placed[-SHIFT_LOW-1];
-  assign deadline_sum = {1'b0, late_q[S_FHOME+3].t_ns} + {1'b0, wait_ns} + (T_W + 1)'(wait_round);
+  // The round bit enters as the carry into bit 0 of a two-input sum. An
+  // operation that is not paced has a zero lead, places nothing and gets t.
+  assign deadline_sum = {1'b0, late_q[S_FHOME+3].t_ns, 1'b1} + {1'b0, wait_ns, wait_round};
 
   // The saturation is applied at stage 17, where it joins the clamp's select
   // instead of following the carry out of the sum here.
   logic saturate_q;
+  logic [S_FWD_FLOW:0] deadline_pick_q[2];
 
   always_ff @(posedge clk_i) begin
     if (valid_q[S_FHOME+3]) begin
       late_q[S_DHOME] <= late_q[S_FHOME+3];
-      late_q[S_DHOME].deadline <= late_q[S_FHOME+3].paced ? deadline_sum[T_W-1:0]
-          : late_q[S_FHOME+3].t_ns;
+      late_q[S_DHOME].deadline <= deadline_sum[T_W:1];
       saturate_q <= late_q[S_FHOME+3].paced
-          && (wait_over_q || placed[PLACE_W-1] || deadline_sum[T_W]);
+          && (wait_over_q || placed[PLACE_W-1] || deadline_sum[T_W+1]);
+      for (int copy = 0; copy < 2; copy++) begin
+        deadline_pick_q[copy] <= pick_flow(late_q[S_FHOME+3].match_flow);
+      end
     end
   end
 
@@ -577,22 +658,17 @@ module cs_pacer
   // Stage 17: home of the last deadline
   // ---------------------------------------------------------------------------
 
-  logic [S_FWD_FLOW:1] deadline_pick;
-  logic [T_W-1:0] deadline_forward;
   logic [T_W-1:0] deadline_old;
   late_t late17;
 
-  assign deadline_pick = nearest_flow(late_q[S_DHOME].match_flow);
-
   always_comb begin
-    deadline_forward = '0;
+    deadline_old = late_q[S_DHOME].frow.last_deadline
+        & half_mask({deadline_pick_q[1][0], deadline_pick_q[0][0]});
     for (int k = 1; k <= S_FWD_FLOW; k++) begin
-      deadline_forward |= flow_view_i[S_DHOME+k].last_deadline & {T_W{deadline_pick[k]}};
+      deadline_old |= flow_view_i[S_DHOME+k].last_deadline
+          & half_mask({deadline_pick_q[1][k], deadline_pick_q[0][k]});
     end
   end
-
-  assign deadline_old = (deadline_pick != '0) ? deadline_forward
-      : late_q[S_DHOME].frow.last_deadline;
 
   always_comb begin
     late17 = late_q[S_DHOME];
@@ -676,6 +752,11 @@ module cs_pacer
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q[S_DHOME] && late17.paced |-> late17.deadline >= deadline_old)
   else $error("cs_pacer: deadline below the last deadline");
+
+  // An operation that is not paced places no wait
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[S_FHOME+3] && !late_q[S_FHOME+3].paced |-> placed == '0)
+  else $error("cs_pacer: wait placed for an operation that is not paced");
 
   // Anything but a paced send answers at t
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -301,6 +301,24 @@ package cs_pkg;
   } cs_derived_t;
 
   localparam longint unsigned INV_NS = 64'd1152921504;  // floor(2^60 / 10^9)
+  localparam int unsigned NS_SCALE_W = 31;  // bits of INV_NS
+
+  // Rate in bytes per ns, floor(r * INV_NS / 2^24), LSB 2^-52 B/ns
+  localparam int unsigned RATE_NS_SHIFT = 24;
+  localparam int unsigned RATE_NS_W = RATE_W + NS_SCALE_W - RATE_NS_SHIFT;
+
+  // dt of the V increment, clipped to 2^40 - 1 ns
+  localparam int unsigned SEND_DT_W = 40;
+  localparam int unsigned RATE_NS_COPIES = 2;
+
+  function automatic logic [RATE_NS_W-1:0] cs_rate_ns(input logic [RATE_W-1:0] rate);
+    // The low bits fall below the LSB.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [RATE_W+NS_SCALE_W-1:0] scaled;
+    /* verilator lint_on UNUSEDSIGNAL */
+    scaled = (RATE_W + NS_SCALE_W)'(rate) * (RATE_W + NS_SCALE_W)'(INV_NS);
+    return scaled[RATE_NS_SHIFT+:RATE_NS_W];
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Row layouts. Every row is a whole number of 64-bit words, each with its
@@ -487,6 +505,12 @@ package cs_pkg;
     logic [S_FWD_SEND:1]   match_send;
     logic [S_FWD_FLOW:1]   match_flow;
     logic [RATE_W-1:0]     r_in;        // rate before this operation's step
+    logic [RATE_NS_W-1:0]  rate_ns;     // r_in in bytes per ns
+    logic [SEND_DT_W-1:0]  dt_clipped;  // min(dt_send, 2^40 - 1)
+    // Copies for the products of cs_pacer, so that each register bit drives
+    // a few dozen partial products at most
+    logic [RATE_NS_COPIES-1:0][RATE_NS_W-1:0] rate_ns_copy;
+    logic [SEND_DT_W-1:0]  dt_clipped_copy;
     logic [T_W-1:0]        dt_send;     // elapsed(t, t_send) with t_send at stage 4
     logic                  advance;     // V advances (open, seeded, pacing send)
     logic                  stepped;     // a control step ran

@@ -3,7 +3,7 @@
 // operation's signals, seeds a fresh row and decides whether a control step
 // runs, which cs_rate_step then carries out. An operation that runs no step
 // picks up r, m_prev and the bucket at stage 9, where every older operation
-// is final.
+// is final. Beside the loop, r_in is scaled to bytes per ns for the pacer.
 module cs_rate
   import cs_pkg::*;
 #(
@@ -46,6 +46,11 @@ module cs_rate
 
   if (LOOP_LEN != I_S + 1) begin : g_bad_loop
     $error("cs_rate: the rate loop must close within the issue hold");
+  end
+
+  // The early rate in bytes per ns takes a stage to select and two to scale
+  if (LOOP_LEN < 4) begin : g_short_loop
+    $error("cs_rate: the rate loop is too short to scale r_in beside it");
   end
 
   // Stage registers: element p holds the operation p stages past issue
@@ -347,6 +352,63 @@ module cs_rate
 
   assign entry_source = (entry_pick != '0) ? cs_srow_t'(entry_any) : entry_own;
 
+  // ---------------------------------------------------------------------------
+  // Stages 6 to 9: r_in in bytes per ns
+  // ---------------------------------------------------------------------------
+
+  // The pacer multiplies r_in in bytes per ns by dt at stage 10, so the
+  // scaling runs here. A stepping operation, CTX_OPEN and a skip take r_in at
+  // loop entry, and so does any other operation whose nearest older operation
+  // of the row is at least LOOP_LEN positions ahead. The scaled rates of the
+  // nearer ones (positions 10 to 12 at stage 9) are picked at stage 9.
+  localparam int unsigned SLICES = 4;
+  localparam int unsigned SLICE_W = (RATE_W + SLICES - 1) / SLICES;
+  localparam int unsigned SCALED_SLICE_W = SLICE_W + NS_SCALE_W;
+  localparam int unsigned SCALED_W = RATE_W + NS_SCALE_W;
+
+  logic [RATE_W-1:0] early_rate;
+  logic [SLICES*SLICE_W-1:0] early_rate_q;
+  logic [SCALED_SLICE_W-1:0] early_part_q[SLICES];
+  // The low bits fall below the LSB of the scaled rate.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SCALED_W-1:0] early_scaled;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RATE_NS_W-1:0] early_ns_q[S_LOOP_LAST:S_LOOP+3];
+
+  assign early_rate = (stage_q[S_LOOP].issue.op inside {SOP_OPEN, SOP_SKIP}) ? entry_own.r
+      : entry_source.r;
+
+  always_comb begin
+    early_scaled = '0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      early_scaled += SCALED_W'(early_part_q[slice]) << (SLICE_W * slice);
+    end
+  end
+
+  // Slices of r times INV_NS, then their sum
+  always_ff @(posedge clk_i) begin
+    if (valid_q[S_LOOP]) begin
+      early_rate_q <= (SLICES * SLICE_W)'(early_rate);
+    end
+    if (valid_q[S_LOOP+1]) begin
+      for (int slice = 0; slice < SLICES; slice++) begin
+        early_part_q[slice] <= SCALED_SLICE_W'(early_rate_q[SLICE_W*slice+:SLICE_W])
+            * SCALED_SLICE_W'(INV_NS);
+      end
+    end
+    if (valid_q[S_LOOP+2]) begin
+      early_ns_q[S_LOOP+3] <= early_scaled[RATE_NS_SHIFT+:RATE_NS_W];
+    end
+  end
+
+  for (genvar stage = S_LOOP + 4; stage <= S_LOOP_LAST; stage++) begin : g_early_ns
+    always_ff @(posedge clk_i) begin
+      if (valid_q[stage-1]) begin
+        early_ns_q[stage] <= early_ns_q[stage-1];
+      end
+    end
+  end
+
   logic [RATE_W-1:0] step_r_in;
   logic [RATE_W-1:0] step_r;
   logic [ECE_W-1:0] step_m_prev;
@@ -401,6 +463,38 @@ module cs_rate
 
   assign exit_source = (exit_pick != '0) ? cs_srow_t'(exit_any) : exit_op.srow;
 
+  // Scaled r' of the operations at positions 10 to 12. Position 10 is scaled
+  // in this cycle from a private copy of the output row's r, because the
+  // output register also feeds the views and the reciprocal.
+  logic [RATE_W-1:0] exit_rate_q;
+  logic [RATE_NS_W-1:0] exit_ns;
+  logic [RATE_NS_W-1:0] exit_ns_q[S_LOOP_LAST+LOOP_LEN-1:S_VINC+1];
+  logic exit_takes_near;
+  logic [LOOP_LEN-1:1] near_pick;
+  logic [RATE_NS_W-1:0] near_ns;
+
+  assign exit_ns = cs_rate_ns(exit_rate_q);
+  assign exit_takes_near = !exit_op.stepped && !(exit_op.issue.op inside {SOP_OPEN, SOP_SKIP});
+  assign near_pick = exit_takes_near ? exit_pick[LOOP_LEN-1:1] : '0;
+
+  always_comb begin
+    near_ns = early_ns_q[S_LOOP_LAST];
+    for (int k = 2; k < LOOP_LEN; k++) begin
+      if (near_pick[k]) near_ns = exit_ns_q[S_LOOP_LAST+k];
+    end
+  end
+
+  // Past position 11 the copies move every cycle. A copy is read only for a
+  // matched, and so valid, operation, which was loaded at position 11.
+  always_ff @(posedge clk_i) begin
+    if (valid_q[S_VINC]) begin
+      exit_ns_q[S_VINC+1] <= exit_ns;
+    end
+    for (int position = S_VINC + 2; position < S_LOOP_LAST + LOOP_LEN; position++) begin
+      exit_ns_q[position] <= exit_ns_q[position-1];
+    end
+  end
+
   cs_s_op_t finished;
 
   always_comb begin
@@ -420,11 +514,17 @@ module cs_rate
       finished.r_in = exit_source.r;
       if (exit_op.seeded_now) finished.srow.t_bkt = exit_op.issue.t_ns;
     end
+    finished.rate_ns = near_pick[1] ? exit_ns : near_ns;
+    finished.dt_clipped = (exit_op.dt_send[T_W-1:SEND_DT_W] != '0) ? '1
+        : exit_op.dt_send[SEND_DT_W-1:0];
+    finished.rate_ns_copy = {RATE_NS_COPIES{finished.rate_ns}};
+    finished.dt_clipped_copy = finished.dt_clipped;
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[S_LOOP_LAST]) begin
       stage_q[S_VINC] <= finished;
+      exit_rate_q <= finished.srow.r;
     end
   end
 
@@ -434,6 +534,11 @@ module cs_rate
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+
+  // The scaled rate belongs to r_in
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[S_VINC] |-> stage_q[S_VINC].rate_ns == cs_rate_ns(stage_q[S_VINC].r_in))
+  else $error("cs_rate: r_in in bytes per ns differs from r_in");
 
   // Operations arrive fully known
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> !$isunknown(in_issue_i.op))

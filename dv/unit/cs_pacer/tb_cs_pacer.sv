@@ -421,6 +421,10 @@ module tb_cs_pacer;
       default: ;
     endcase
     if (req.send_dbe || req.flow_dbe) op.cause = ERR_DBE;
+    op.rate_ns = RATE_NS_W'(rate_ns(op.r_in));
+    op.dt_clipped = (op.dt_send[T_W-1:SEND_DT_W] != '0) ? '1 : op.dt_send[SEND_DT_W-1:0];
+    op.rate_ns_copy = {RATE_NS_COPIES{op.rate_ns}};
+    op.dt_clipped_copy = op.dt_clipped;
 
     op.srow = row;
     op.srow.vt = merged_vt(req.ctx, cycle);

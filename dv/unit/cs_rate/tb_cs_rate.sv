@@ -293,6 +293,11 @@ module tb_cs_rate;
       entry.op.srow = result.srow;
       if (issue.op != SOP_OPEN) entry.op.srow.vt = merged.vt;
       entry.op.r_in = result.r_in;
+      entry.op.rate_ns = RATE_NS_W'((128'(result.r_in) * 128'(INV_NS)) >> RATE_NS_SHIFT);
+      entry.op.dt_clipped = (result.dt_send >> SEND_DT_W != 0) ? '1
+          : SEND_DT_W'(result.dt_send);
+      entry.op.rate_ns_copy = {RATE_NS_COPIES{entry.op.rate_ns}};
+      entry.op.dt_clipped_copy = entry.op.dt_clipped;
       entry.op.dt_send = result.dt_send;
       entry.op.advance = result.advance;
       entry.op.stepped = result.stepped;
@@ -375,7 +380,11 @@ module tb_cs_rate;
     end
     want = expected_q.pop_front();
     got  = seen;
-    if (want.skip) got.r_in = want.op.r_in;
+    if (want.skip) begin
+      got.r_in = want.op.r_in;
+      got.rate_ns = want.op.rate_ns;
+      got.rate_ns_copy = want.op.rate_ns_copy;
+    end
     checks++;
     if (got !== want.op) begin
       errors++;
@@ -386,6 +395,14 @@ module tb_cs_rate;
       if (got.frow !== want.op.frow) $display("  frow differs");
       if (got.mem !== want.op.mem) $display("  mem %b want %b", got.mem, want.op.mem);
       if (got.r_in !== want.op.r_in) $display("  r_in %0d want %0d", got.r_in, want.op.r_in);
+      if (got.rate_ns !== want.op.rate_ns || got.rate_ns_copy !== want.op.rate_ns_copy) begin
+        $display("  rate_ns %0d/%0d/%0d want %0d", got.rate_ns, got.rate_ns_copy[0],
+                 got.rate_ns_copy[1], want.op.rate_ns);
+      end
+      if (got.dt_clipped !== want.op.dt_clipped || got.dt_clipped_copy !== want.op.dt_clipped) begin
+        $display("  dt_clipped %0d/%0d want %0d", got.dt_clipped, got.dt_clipped_copy,
+                 want.op.dt_clipped);
+      end
       if (got.dt_send !== want.op.dt_send) begin
         $display("  dt_send %0d want %0d", got.dt_send, want.op.dt_send);
       end
