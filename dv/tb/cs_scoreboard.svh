@@ -32,6 +32,9 @@ class cs_scoreboard;
   longint unsigned n_r_wb_checked;
   int unsigned next_fb_id;
 
+  // A gate netlist has no lane observation points, so only the ports are checked
+  bit pins_only;
+
   // Statistics
   longint unsigned n_send;
   longint unsigned n_send_ok;
@@ -131,6 +134,7 @@ class cs_scoreboard;
 
   function void push_r_cmd(cs_rop_e op, logic [CTX_W-1:0] ctx, bit optional);
     cs_r_pending_t p;
+    if (pins_only) return;
     p.op = op;
     p.ctx = ctx;
     p.t_ns = '0;
@@ -149,6 +153,7 @@ class cs_scoreboard;
   function void push_pending(cs_sop_e op, logic [CTX_W-1:0] ctx, logic [T_W-1:0] t_ns,
                              bit command, bit optional);
     cs_s_pending_t p;
+    if (pins_only) return;
     p.op = op;
     p.ctx = ctx;
     p.t_ns = t_ns;
@@ -223,7 +228,7 @@ class cs_scoreboard;
       exp.ece_exact = model.last_ece_exact < 0.0 ? 32.0 * real'(pkt.ecn) : model.last_ece_exact;
       fb_exp.push_back(exp);
     end
-    if (!take_errors(SRC_RX)) r_pending.push_back(pending);
+    if (!take_errors(SRC_RX) && !pins_only) r_pending.push_back(pending);
   endfunction
 
   // R-lane issue: rx_pkt in acceptance order, commands, scrubs

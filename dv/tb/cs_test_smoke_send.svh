@@ -6,10 +6,14 @@ class cs_test_smoke_send extends cs_test;
   endfunction
 
   virtual task body();
-    int unsigned ctxs[3] = '{37, 1000, 4095};
+    int unsigned ctxs[3];
     cs_mode_e modes[3] = '{MODE_MBECN, MODE_FIXED, MODE_NOP};
-    int unsigned flows[3][3] = '{'{912, 913, 914}, '{0, 16383, 5000}, '{77, 78, 79}};
+    int unsigned flows[3][3];
     logic [T_W-1:0] t;
+
+    // The last row of each RAM, and the same indices as at full size where they fit
+    ctxs = '{37, 1000 % env.cfg.num_ctx, env.cfg.num_ctx - 1};
+    flows = '{'{912, 913, 914}, '{0, env.cfg.num_flow - 1, 5000 % env.cfg.num_flow}, '{77, 78, 79}};
 
     open_ok(ctxs[0], MODE_MBECN, 2, 0);
     open_ok(ctxs[1], MODE_FIXED, 5, 38'd1_000_000);

@@ -6,6 +6,16 @@ module tb_top;
 
   logic clk;
 
+`ifdef CS_TB_NETLIST
+  // The gate netlist of the layout size alone
+  cs_dut_if pins_layout (clk);
+  cs_obs_if obs_layout (clk);
+
+  cs_tb_gate_dut u_layout (
+      .pins(pins_layout),
+      .obs (obs_layout)
+  );
+`else
   // The full-size block, and a small one for tests that need indices past the counts
   cs_dut_if pins_full (clk);
   cs_obs_if obs_full (clk);
@@ -25,6 +35,7 @@ module tb_top;
       .pins(pins_small),
       .obs (obs_small)
   );
+`endif
 
   initial begin
     clk = 0;
@@ -78,8 +89,12 @@ module tb_top;
     cs_env env;
     bit use_small;
 
+`ifdef CS_TB_NETLIST
+    quiet(pins_layout);
+`else
     quiet(pins_full);
     quiet(pins_small);
+`endif
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke_send";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -93,6 +108,18 @@ module tb_top;
       $display("TEST FAILED");
       $finish;
     end
+`ifdef CS_TB_NETLIST
+    if (test.small_cfg()) begin
+      $display("ERROR: test %s needs the small size, which the netlist does not have", test_name);
+      $display("TEST FAILED");
+      $finish;
+    end
+    if (cycle_budget == 0) cycle_budget = test.budget() + 20_000;
+    $display("test %s, seed %0d, layout-size netlist, budget %0d cycles", test_name, seed,
+             cycle_budget);
+    env = new(CS_CFG_LAYOUT, pins_layout, obs_layout);
+    env.sb.pins_only = 1;
+`else
     use_small = test.small_cfg() || $test$plusargs("SMALL");
     if (cycle_budget == 0) cycle_budget = test.budget() + (use_small ? 1000 : 20_000);
     if (use_small) $display("test %s, seed %0d, small size, budget %0d cycles", test_name, seed,
@@ -102,6 +129,7 @@ module tb_top;
     // The copy not in use stays in reset
     if (use_small) env = new(CS_CFG_FORMAL, pins_small, obs_small);
     else env = new(CS_CFG_DEFAULT, pins_full, obs_full);
+`endif
     test.bind_env(env);
 
     fork

@@ -1,0 +1,149 @@
+// The layout netlist of cs_top_layout on the testbench interfaces, with the same checkers
+module cs_tb_gate_dut
+  import cs_pkg::*;
+(
+    cs_dut_if pins,
+    cs_obs_if obs
+);
+
+  localparam cs_cfg_t CFG = CS_CFG_LAYOUT;
+
+  cs_top_layout u_dut (
+      .clk_i           (pins.clk),
+      .rst_ni          (pins.rst_n),
+      .init_done_o     (pins.init_done),
+      .send_valid_i    (pins.send_valid),
+      .send_req_i      (pins.send_req),
+      .send_credit_o   (pins.send_credit),
+      .fb_valid_i      (pins.fb_valid),
+      .fb_in_i         (pins.fb_in),
+      .fb_credit_o     (pins.fb_credit),
+      .rx_valid_i      (pins.rx_valid),
+      .rx_pkt_i        (pins.rx_pkt),
+      .rx_credit_o     (pins.rx_credit),
+      .egr_valid_i     (pins.egr_valid),
+      .egr_obs_i       (pins.egr_obs),
+      .egr_credit_o    (pins.egr_credit),
+      .send_rsp_valid_o(pins.send_rsp_valid),
+      .send_rsp_o      (pins.send_rsp),
+      .fb_out_valid_o  (pins.fb_out_valid),
+      .fb_out_o        (pins.fb_out),
+      .egr_rsp_valid_o (pins.egr_rsp_valid),
+      .egr_rsp_o       (pins.egr_rsp),
+      .s_axi_awvalid_i (pins.awvalid),
+      .s_axi_awready_o (pins.awready),
+      .s_axi_awaddr_i  (pins.awaddr),
+      .s_axi_wvalid_i  (pins.wvalid),
+      .s_axi_wready_o  (pins.wready),
+      .s_axi_wdata_i   (pins.wdata),
+      .s_axi_wstrb_i   (pins.wstrb),
+      .s_axi_bvalid_o  (pins.bvalid),
+      .s_axi_bready_i  (pins.bready),
+      .s_axi_bresp_o   (pins.bresp),
+      .s_axi_arvalid_i (pins.arvalid),
+      .s_axi_arready_o (pins.arready),
+      .s_axi_araddr_i  (pins.araddr),
+      .s_axi_rvalid_o  (pins.rvalid),
+      .s_axi_rready_i  (pins.rready),
+      .s_axi_rdata_o   (pins.rdata),
+      .s_axi_rresp_o   (pins.rresp),
+      .irq_o           (pins.irq)
+  );
+
+  // The netlist keeps no inner names, so the lane observation points stay idle
+  assign obs.s_valid = 1'b0;
+  assign obs.s_issue = '0;
+  assign obs.wb_send_valid = 1'b0;
+  assign obs.wb_send_ctx = '0;
+  assign obs.wb_send_row = '0;
+  assign obs.r_valid = 1'b0;
+  assign obs.r_issue = '0;
+  assign obs.r_wb_valid = 1'b0;
+  assign obs.r_wb_ctx = '0;
+  assign obs.r_wb_row = '0;
+
+  // Credit protocol on every channel
+  cs_tb_credit_check #(
+      .DEPTH(CFG.queue_depth)
+  ) u_send_credit (
+      .clk      (pins.clk),
+      .rst_n    (pins.rst_n),
+      .init_done(pins.init_done),
+      .valid    (pins.send_valid),
+      .credit   (pins.send_credit)
+  );
+
+  cs_tb_credit_check #(
+      .DEPTH(CFG.queue_depth)
+  ) u_fb_credit (
+      .clk      (pins.clk),
+      .rst_n    (pins.rst_n),
+      .init_done(pins.init_done),
+      .valid    (pins.fb_valid),
+      .credit   (pins.fb_credit)
+  );
+
+  cs_tb_credit_check #(
+      .DEPTH(CFG.queue_depth)
+  ) u_rx_credit (
+      .clk      (pins.clk),
+      .rst_n    (pins.rst_n),
+      .init_done(pins.init_done),
+      .valid    (pins.rx_valid),
+      .credit   (pins.rx_credit)
+  );
+
+  cs_tb_credit_check #(
+      .DEPTH(CFG.queue_depth)
+  ) u_egr_credit (
+      .clk      (pins.clk),
+      .rst_n    (pins.rst_n),
+      .init_done(pins.init_done),
+      .valid    (pins.egr_valid),
+      .credit   (pins.egr_credit)
+  );
+
+  cs_tb_axi_check u_axi_check (
+      .clk   (pins.clk),
+      .rst_n (pins.rst_n),
+      .bvalid(pins.bvalid),
+      .bready(pins.bready),
+      .bresp (pins.bresp),
+      .rvalid(pins.rvalid),
+      .rready(pins.rready),
+      .rdata (pins.rdata),
+      .rresp (pins.rresp)
+  );
+
+  // Outputs are known once out of reset
+  outputs_known :
+  assert property (@(posedge pins.clk) disable iff (!pins.rst_n) !$isunknown(
+      {
+        pins.init_done,
+        pins.send_credit,
+        pins.fb_credit,
+        pins.rx_credit,
+        pins.egr_credit,
+        pins.send_rsp_valid,
+        pins.fb_out_valid,
+        pins.egr_rsp_valid,
+        pins.irq
+      }
+  ));
+
+  send_rsp_known :
+  assert property (@(posedge pins.clk) disable iff (!pins.rst_n) pins.send_rsp_valid |-> !$isunknown(
+      pins.send_rsp
+  ));
+
+  fb_out_known :
+  assert property (@(posedge pins.clk) disable iff (!pins.rst_n) pins.fb_out_valid |-> !$isunknown(
+      pins.fb_out
+  ));
+
+  egr_rsp_known :
+  assert property (@(posedge pins.clk) disable iff (!pins.rst_n) pins.egr_rsp_valid |-> !$isunknown(
+      pins.egr_rsp
+  ));
+
+endmodule
