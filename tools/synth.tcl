@@ -6,6 +6,7 @@ set sdc_file ""
 set out_dir ""
 set reset_port ""
 set threads 1
+set stages_dir ""
 set dont_use {}
 set liberty_files {}
 set path_count 10
@@ -30,6 +31,7 @@ foreach {option value} $argv {
     -threads { set threads $value }
     -dont_use { lappend dont_use $value }
     -lib { lappend liberty_files $value }
+    -stages { set stages_dir $value }
     default { fail "unknown option $option" }
   }
 }
@@ -110,7 +112,13 @@ set_reset_inputs $reset_port
 set_design_rules -same_polarity
 read_sdc $sdc_file
 
-synthesize
+# The stages guide the equivalence checker through the netlist
+if {$stages_dir ne ""} {
+  file delete -force $stages_dir
+  synthesize -stages $stages_dir
+} else {
+  synthesize
+}
 write_netlist $out_dir/$top.v
 
 # Reports as the tool writes them

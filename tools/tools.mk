@@ -25,3 +25,41 @@ synth_lint = tools/elab $(1) $(2) $(3) $(SIM_MODELS)
 synth_run = gatesyn tools/synth.tcl -top $(1) -f $(2) -sdc $(3) -out $(4) -reset rst_ni \
   -threads $(JOBS) $(foreach pattern,$(SYNTH_DONT_USE),-dont_use '$(pattern)') \
   $(addprefix -lib ,$(SYNTH_LIBS)) 2>&1 | tee $(4)/synth.log
+
+# Layout at CS_CFG_LAYOUT
+#
+# Synthesis of the layout netlist, with the stages that guide the equivalence
+# checker: $(call synth_layout,TOP,FILELIST,SDC,DIR,STAGES), log in DIR/synth.log
+synth_layout = gatesyn tools/synth.tcl -top $(1) -f $(2) -sdc $(3) -out $(4) -stages $(5) \
+  -reset rst_ni -threads $(JOBS) $(foreach pattern,$(SYNTH_DONT_USE),-dont_use '$(pattern)') \
+  $(addprefix -lib ,$(SYNTH_LIBS)) > $(4)/synth.log 2>&1 \
+  || { tail -n 20 $(4)/synth.log; exit 1; }
+
+# The stock flow with the router as its OpenROAD: $(call pnr_flow,ARGS)
+PNR_ROUTER := /usr/local/bin/laypnr
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_ROUTER) $(1)
+
+# Equivalence of the routed netlist with the RTL. The checker refuses inputs in
+# its own folder, so they sit one folder below it:
+# $(call eq_reference,TOP,FILELIST,DIR) writes DIR/in/ref.v and ref.v.boxes
+eq_reference = gatesyn ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) \
+  --findings $(3)/in/ref.findings -o $(3)/in/ref.v -f $(2) > $(3)/ref.log 2>&1 \
+  || { cat $(3)/ref.log; exit 1; }
+
+# $(call eq_job,TOP,DIR): the job file for DIR/in/ref.v against DIR/in/net.v
+eq_job = tools/eq_job $(1) $(SYNTH_LIBS) > $(2)/job.yaml
+
+# $(call eq_run,DIR): exit code in DIR/eq.rc, verdict line in DIR/eq.result
+eq_run = cd $(1) && { status=0; eqcheck --config job.yaml > eq.log 2>&1 || status=$$?; \
+  echo $$status > eq.rc; \
+  if [ $$status -eq 0 ]; then echo "equivalence: proved"; else echo "equivalence: not proved (exit $$status)"; fi \
+  | tee eq.result; exit $$status; }
+
+# Gate-level simulation of the synthesized netlist with the platform's cell
+# models, four states from X and no timing:
+# $(call gate_sim,FILES,TOP,LOG,SEED,PLUSARGS), exit code in LOG.rc
+ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+gate_sim = { status=0; poppy sim --timescale 1ns/1ps --threads 1 --cache $(POPPY_CACHE) -nospecify \
+  $(addprefix -v ,$(ASAP7_CELL_MODELS)) $(1) --top $(2) --seed $(4) $(5) > $(3) 2>&1 || status=$$?; \
+  echo $$status > $(3).rc; tail -n 5 $(3); exit $$status; }
