@@ -88,6 +88,7 @@ help:
 	@echo "  mutants run every active row of dv/mutants/mutants.tsv against its test"
 	@echo "  formal  every proof of formal/ at the formal size, or PROP=name for one"
 	@echo "  coverage  line and branch coverage and cover points of the suite in Verilator"
+	@echo "  pnr     layout of $(PNR_TOP) at the layout size, its equivalence and gate-level checks"
 	@echo "Variables:"
 	@echo "  SIM=$(SIM)  the team simulator (default) or verilator"
 	@echo "  INIT=random  the design starts from random state; INIT=x starts it from X"
@@ -137,6 +138,63 @@ synth-units:
 	  $(call synth_run,$$unit,$(RTL_F),$(SYNTH_SDC),$(BUILD)/synth/$$unit)
 	done
 	$(SYNTH_SUMMARY) $(foreach unit,$(SYNTH_UNITS),$(BUILD)/synth/$(unit)/summary.txt)
+
+# Layout of cs_top_layout (CS_CFG_LAYOUT, 512 aggregates and 2,048 flows) under
+# the stock OpenROAD-flow-scripts ASAP7 platform, see pnr/README.rst. Each
+# step leaves its logs under build/pnr, and pnr_report.py reads them all.
+PNR_TOP := cs_top_layout
+PNR_DIR := $(abspath $(BUILD))/pnr
+PNR_CONFIG := $(abspath pnr/config.mk)
+PNR_NETLIST := $(PNR_DIR)/synth/$(PNR_TOP).v
+PNR_STAGES := $(PNR_DIR)/synth/stages
+PNR_RESULTS := $(PNR_DIR)/results/asap7/$(PNR_TOP)/base
+PNR_FLOW_ARGS = DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_DIR) FLOW_HOME=$(FLOW_HOME)
+# The flow's synthesis step would copy the netlist again and redo every stage
+PNR_KEEP_SYNTH = -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+PNR_EQ_DIR := $(PNR_DIR)/eq
+PNR_GATE_DIR := $(PNR_DIR)/gate
+PNR_GATE_TEST ?= smoke_send
+PNR_GATE_FILES = rtl/cs_pkg.sv $(PNR_NETLIST) $(SIM_MODELS)
+
+.PHONY: pnr pnr-synth pnr-flow pnr-timing pnr-eq pnr-gate-test pnr-reset-x
+
+pnr: pnr-flow pnr-timing pnr-eq pnr-gate-test pnr-reset-x
+	$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) --top $(PNR_TOP) | tee $(PNR_DIR)/report.txt
+
+pnr-synth:
+	test -n "$(FLOW_HOME)" || { echo "layout needs FLOW_HOME, the OpenROAD-flow-scripts folder" >&2; exit 1; }
+	mkdir -p $(PNR_DIR)/synth
+	$(call synth_layout,$(PNR_TOP),$(RTL_F),$(SYNTH_SDC),$(PNR_DIR)/synth,$(PNR_STAGES))
+	$(SYNTH_SUMMARY) $(PNR_DIR)/synth/summary.txt
+
+pnr-flow: pnr-synth
+	rm -rf $(PNR_DIR)/results $(PNR_DIR)/logs $(PNR_DIR)/reports $(PNR_DIR)/objects
+	$(call pnr_flow,$(PNR_FLOW_ARGS) synth)
+	$(call pnr_flow,$(PNR_FLOW_ARGS) $(PNR_KEEP_SYNTH) finish)
+
+# Setup and hold at each corner of the routed design
+pnr-timing:
+	$(call pnr_flow,$(PNR_FLOW_ARGS) $(PNR_KEEP_SYNTH) RUN_SCRIPT=$(abspath pnr/corner_timing.tcl) \
+	  RUN_LOG_NAME_STEM=7_corner_timing run) > /dev/null
+
+pnr-eq:
+	rm -rf $(PNR_EQ_DIR)
+	mkdir -p $(PNR_EQ_DIR)/in
+	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/net.v
+	cp -r $(PNR_STAGES) $(PNR_EQ_DIR)/in/stages
+	$(call eq_reference,$(PNR_TOP),$(RTL_F),$(PNR_EQ_DIR))
+	$(call eq_job,$(PNR_TOP),$(PNR_EQ_DIR))
+	$(call eq_run,$(PNR_EQ_DIR))
+
+# One top-level test on the synthesized netlist, from X
+pnr-gate-test:
+	mkdir -p $(PNR_GATE_DIR) $(POPPY_CACHE)
+	$(call gate_sim,$(PNR_GATE_FILES) -f $(TB_F) dv/tb/cs_tb_gate_dut.sv +define+CS_TB_NETLIST,tb_top,$(PNR_GATE_DIR)/test.log,$(SEED),+TEST=$(PNR_GATE_TEST) +SEED=$(SEED))
+
+# Every control output known after reset, from X
+pnr-reset-x:
+	mkdir -p $(PNR_GATE_DIR) $(POPPY_CACHE)
+	$(call gate_sim,$(PNR_GATE_FILES) dv/netlist/tb_reset_x.sv,tb_reset_x,$(PNR_GATE_DIR)/reset_x.log,$(SEED),)
 
 # Deliberate one-line RTL faults of dv/mutants/mutants.tsv, each run against its
 # test on a copy of the tree under build/mutants; every active row must be killed.
