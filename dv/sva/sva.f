@@ -4,3 +4,4 @@ dv/sva/sva_answer_bound.sv
 dv/sva/sva_pacer_order.sv
 dv/sva/sva_rate_bounds.sv
 dv/sva/sva_forwarding.sv
+dv/sva/sva_pacer_forwarding.sv

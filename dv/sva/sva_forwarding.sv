@@ -1,5 +1,6 @@
-// forwarding proof on cs_rate, simulation form: the stage-4 fields of every
-// sender row leaving stage 9 equal a serial update of a shadow row
+// forwarding proof on cs_rate, simulation form: the stage-4 fields and the
+// rate loop fields of every sender row leaving stage 9, and the loop fields
+// a step takes at stage 6, equal a serial update of a shadow row
 module sva_forwarding
   import cs_pkg::*;
 (
@@ -12,8 +13,17 @@ module sva_forwarding
     input cs_s_mem_t                  in_mem_i,
     input logic        [S_FWD_SEND:1] in_match_send_i,
     input logic                       out_valid_i,
-    input cs_s_op_t                   out_op_i
+    input cs_s_op_t                   out_op_i,
+
+    // A step entering the loop at stage 6 and the loop fields it takes
+    input logic                       entry_valid_i,
+    input logic        [  RATE_W-1:0] entry_r_i,
+    input logic        [   ECE_W-1:0] entry_m_prev_i,
+    input logic        [  RATE_W-1:0] entry_r_bkt_i,
+    input logic        [     T_W-1:0] entry_t_bkt_i
 );
+
+  localparam int unsigned LOOP_LEN = S_VINC - S_LOOP;
 
   typedef struct packed {
     cs_srow_t         row;
@@ -48,6 +58,43 @@ module sva_forwarding
     if (decoded < 128'(params.r_min_def)) decoded = 128'(params.r_min_def);
     if (decoded > 128'(params.r_min_ceil)) decoded = 128'(params.r_min_ceil);
     return RATE_INT_W'(decoded);
+  endfunction
+
+  // The rate loop fields of a row
+  function automatic cs_srow_t loop_group(cs_srow_t row);
+    cs_srow_t kept;
+    kept            = '0;
+    kept.r          = row.r;
+    kept.sig.m_prev = row.sig.m_prev;
+    kept.r_bkt      = row.r_bkt;
+    kept.t_bkt      = row.t_bkt;
+    return kept;
+  endfunction
+
+  function automatic logic [RATE_W-1:0] open_rate(cs_s_issue_t issue, cs_param_t params);
+    logic [RATE_INT_W-1:0] rate;
+    rate = params.r_seed;
+    if (issue.mode == MODE_MBECN && issue.rate != '0) rate = issue.rate;
+    if (issue.mode == MODE_FIXED) rate = issue.rate;
+    if (issue.mode inside {MODE_MBECN, MODE_FIXED}) begin
+      if (rate < params.r_min_def) rate = params.r_min_def;
+      if (rate > params.r_max) rate = params.r_max;
+    end
+    return RATE_W'(rate) << RATE_FRAC_W;
+  endfunction
+
+  // Loop fields after an operation that runs no step
+  function automatic cs_srow_t apply_loop(cs_srow_t stored, cs_s_op_t op, cs_param_t params);
+    cs_srow_t result;
+    result = stored;
+    if (op.issue.op == SOP_OPEN) begin
+      result       = '0;
+      result.r     = open_rate(op.issue, params);
+      result.r_bkt = result.r;
+    end else if (op.seeded_now) begin
+      result.t_bkt = op.issue.t_ns;
+    end
+    return result;
   endfunction
 
   function automatic serial_t apply(cs_srow_t stored, cs_s_issue_t issue, cs_param_t params);
@@ -136,6 +183,12 @@ module sva_forwarding
   // flight replaces (after a reset, a poison or a lost configuration word),
   // and from then on only serial updates move it.
   cs_srow_t shadow    [int unsigned];
+  cs_srow_t loop_shadow[int unsigned];
+  cs_srow_t loop_expected;
+  cs_srow_t loop_before;
+  cs_srow_t entry_row;
+  logic     [LOOP_LEN-1:0] entry_valid_q;
+  cs_srow_t [LOOP_LEN-1:0] entry_row_q;
   logic     in_touch;
   logic     learn;
   logic     out_touch;
@@ -151,6 +204,25 @@ module sva_forwarding
   always_comb begin
     known = out_touch && shadow.exists(int'(out_op_i.issue.ctx));
     expected = known ? apply(shadow[int'(out_op_i.issue.ctx)], out_op_i.issue, params_i) : '0;
+    loop_before = known ? loop_shadow[int'(out_op_i.issue.ctx)] : '0;
+    loop_expected = out_op_i.stepped ? loop_group(out_op_i.srow)
+        : apply_loop(loop_before, out_op_i, params_i);
+    entry_row = '0;
+    entry_row.r = entry_r_i;
+    entry_row.sig.m_prev = entry_m_prev_i;
+    entry_row.r_bkt = entry_r_bkt_i;
+    entry_row.t_bkt = entry_t_bkt_i;
+  end
+
+  // A step's own result is taken into the shadow as it leaves, and what it
+  // took at loop entry is compared then, with the shadow of the row before it
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= '0;
+    end else begin
+      entry_valid_q <= {entry_valid_q[LOOP_LEN-2:0], entry_valid_i};
+      entry_row_q   <= {entry_row_q[LOOP_LEN-2:0], entry_row};
+    end
   end
 
   // The learned row is the state before an operation still in the pipeline,
@@ -158,9 +230,16 @@ module sva_forwarding
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow.delete();
+      loop_shadow.delete();
     end else begin
-      if (known) shadow[int'(out_op_i.issue.ctx)] = expected.row;
-      if (learn) shadow[int'(in_issue_i.ctx)] = group(in_srow_i);
+      if (known) begin
+        shadow[int'(out_op_i.issue.ctx)] = expected.row;
+        loop_shadow[int'(out_op_i.issue.ctx)] = loop_expected;
+      end
+      if (learn) begin
+        shadow[int'(in_issue_i.ctx)] = group(in_srow_i);
+        loop_shadow[int'(in_issue_i.ctx)] = loop_group(in_srow_i);
+      end
     end
   end
 
@@ -188,6 +267,27 @@ module sva_forwarding
         out_op_i.issue.op
     );
 
+  forwarding_loop_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      known && !out_op_i.stepped |-> loop_group(out_op_i.srow) == loop_expected
+      && out_op_i.r_in == loop_expected.r)
+  else
+    $error(
+        "ctx %0d op %0d: loop fields differ from the serial update",
+        out_op_i.issue.ctx,
+        out_op_i.issue.op
+    );
+
+  forwarding_entry_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      known && out_op_i.stepped |-> entry_valid_q[LOOP_LEN-1]
+      && entry_row_q[LOOP_LEN-1] == loop_before && out_op_i.r_in == loop_before.r)
+  else
+    $error(
+        "ctx %0d: the step took loop fields that differ from the serial row",
+        out_op_i.issue.ctx
+    );
+
 endmodule
 
 bind cs_rate sva_forwarding u_sva_forwarding (
@@ -200,5 +300,10 @@ bind cs_rate sva_forwarding u_sva_forwarding (
     .in_mem_i       (in_mem_i),
     .in_match_send_i(in_match_send_i),
     .out_valid_i    (out_valid_o),
-    .out_op_i       (out_op_o)
+    .out_op_i       (out_op_o),
+    .entry_valid_i  (valid_q[S_LOOP] && stage_q[S_LOOP].stepped),
+    .entry_r_i      (u_step.r_in_i),
+    .entry_m_prev_i (u_step.m_prev_i),
+    .entry_r_bkt_i  (u_step.r_bkt_i),
+    .entry_t_bkt_i  (u_step.t_bkt_i)
 );
