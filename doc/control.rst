@@ -186,6 +186,8 @@ Bit   Hardware test
 18    two 32-bit compares, ``ctrl_interval < bucket`` and ``bucket < idle_cap``
 19    38-bit compare
 20    38-bit compare
+21    38-bit compare
+22    38-bit compare
 24    ``q_shift <= 8``
 25    ``ctrl_interval >= 1,000,000``
 26    three 33-bit compares, ``w_max <= 2^32`` and ``w_min != 0``
@@ -195,7 +197,7 @@ Bit   Hardware test
 30    ``est_pkts``, ``fold_spacing`` and ``b_target`` each not zero
 ====  ======================================================================
 
-Bits 21 to 23 and 31 are always zero. A set can fail several relations at
+Bits 23 and 31 are always zero. A set can fail several relations at
 once, and every failing bit is reported.
 
 Derived constants

@@ -384,6 +384,15 @@ avoidance" and the format limits of the hardware. Each violated relation sets
 its bit in ``CMD_STATUS[31:16]``, and any violation leaves the active set
 unchanged. The default set passes.
 
+Section 11 names five couplings, which are bits 16 to 20 (bit 18 holds the
+two inequalities of the time chain). Bits 21 and 22 come from the parameter
+table of the same section, where ``r_min_def`` is the lower clamp of the
+derived floor, whose upper clamp is ``r_min_ceil``, and the lower clamp of
+the rate, whose upper clamp is ``r_max``. Either range must not be empty,
+or every control step clamps the rate below its own floor. A set that breaks
+bit 22 always breaks bit 20 or bit 21 too, so bit 22 is never the only one
+set, and a set with ``r_min_def = r_max`` never loads.
+
 ====  ===========================================================================
 Bit   Relation that must hold
 ====  ===========================================================================
@@ -393,6 +402,8 @@ Bit   Relation that must hold
 18    ``ctrl_interval < bucket < idle_cap``
 19    ``r_min_def <= r_seed``
 20    ``r_min_ceil < r_max``
+21    ``r_min_def <= r_min_ceil``
+22    ``r_min_def <= r_max``
 24    ``q_shift <= 8``
 25    ``ctrl_interval >= 10^6``
 26    ``w_min <= w_init <= w_max <= 2^32`` and ``w_min >= 1``

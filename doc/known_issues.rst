@@ -55,9 +55,6 @@ Not built yet
   half of rate_bounds is proven on the cut coefficient, not on the summed
   product rows. The concurrent SVA twins in ``dv/sva`` are not yet part of the
   top-level testbench build.
-* PARAM_LOAD does not check ``r_min_def <= r_min_ceil`` or
-  ``r_min_def <= r_max``. A set with the floor above r_max loads, and every
-  step then clamps to r_max below the floor.
 
 Deviations and limits of the design
 -----------------------------------

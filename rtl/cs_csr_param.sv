@@ -47,6 +47,8 @@ module cs_csr_param
   localparam int unsigned V_TIME_ORDER = 2;
   localparam int unsigned V_FLOOR_SEED = 3;
   localparam int unsigned V_FLOOR_CEILING = 4;
+  localparam int unsigned V_FLOOR_CLAMP = 5;
+  localparam int unsigned V_RATE_CLAMP = 6;
   localparam int unsigned V_Q_SHIFT = 8;
   localparam int unsigned V_CTRL_INTERVAL = 9;
   localparam int unsigned V_WINDOWS = 10;
@@ -260,6 +262,8 @@ module cs_csr_param
         && staged_q.bucket < staged_q.idle_cap);
     violations[V_FLOOR_SEED] = !(staged_q.r_min_def <= staged_q.r_seed);
     violations[V_FLOOR_CEILING] = !(staged_q.r_min_ceil < staged_q.r_max);
+    violations[V_FLOOR_CLAMP] = !(staged_q.r_min_def <= staged_q.r_min_ceil);
+    violations[V_RATE_CLAMP] = !(staged_q.r_min_def <= staged_q.r_max);
     violations[V_Q_SHIFT] = staged_q.q_shift > Q_SHIFT_MAX;
     violations[V_CTRL_INTERVAL] = staged_q.ctrl_interval < CTRL_INTERVAL_MIN;
     violations[V_WINDOWS] = !(staged_q.w_min <= staged_q.w_init

@@ -101,6 +101,8 @@
 #define CS_PARAM_V_TIME_ORDER       (1u << 18)
 #define CS_PARAM_V_FLOOR_SEED       (1u << 19)
 #define CS_PARAM_V_FLOOR_CEILING    (1u << 20)
+#define CS_PARAM_V_FLOOR_CLAMP      (1u << 21)
+#define CS_PARAM_V_RATE_CLAMP       (1u << 22)
 #define CS_PARAM_V_Q_SHIFT          (1u << 24)
 #define CS_PARAM_V_CTRL_INTERVAL    (1u << 25)
 #define CS_PARAM_V_WINDOWS          (1u << 26)

@@ -202,6 +202,9 @@ function logic [15:0] cs_model::check_param(cs_param_t p);
   bad[2] = !(p.ctrl_interval < p.bucket && p.bucket < p.idle_cap);
   bad[3] = !(p.r_min_def <= p.r_seed);
   bad[4] = !(p.r_min_ceil < p.r_max);
+  // Both clamp ranges of the floor must be non-empty
+  bad[5] = !(p.r_min_def <= p.r_min_ceil);
+  bad[6] = !(p.r_min_def <= p.r_max);
 
   // Format limits
   bad[8] = !(p.q_shift <= 4'd8);

@@ -1066,7 +1066,7 @@ module tb_cs_csr_env
     param_load(base, "default set");
 
     // One relation broken at a time
-    for (int relation = 0; relation < 20; relation++) begin
+    for (int relation = 0; relation < 21; relation++) begin
       int bit_index;
       set = base;
       case (relation)
@@ -1146,6 +1146,10 @@ module tb_cs_csr_env
           set.b_target = '0;
           bit_index = 14;
         end
+        19: begin
+          set.r_min_ceil = set.r_min_def - 38'd1;
+          bit_index = 5;
+        end
         default: begin
           // Gap horizon exactly one packet's service time
           set.w_min = 33'd1 << 19;
@@ -1163,7 +1167,7 @@ module tb_cs_csr_env
     end
 
     // Limits that pass
-    for (int limit = 0; limit < 12; limit++) begin
+    for (int limit = 0; limit < 13; limit++) begin
       set = base;
       case (limit)
         0:  set.t_ss = 36'd1 << 18;
@@ -1200,6 +1204,7 @@ module tb_cs_csr_env
         end
         9:  set.w_min = set.w_init;
         10: set.w_min = 33'd1;
+        11: set.r_min_ceil = set.r_min_def;
         default: begin
           set.w_max = 33'd1000000000;
           set.b_target = 20'd8193;
@@ -1222,6 +1227,20 @@ module tb_cs_csr_env
     set.w_init = '1;
     set.est_pkts = '0;
     param_load(set, "fields at their maximum");
+    // A floor above r_max breaks its own clamp and one of the floor ceiling's
+    set = base;
+    set.r_max = 38'd1 << 20;
+    set.r_min_ceil = 38'd1 << 19;
+    set.r_min_def = set.r_max + 38'd1;
+    set.r_seed = set.r_min_def;
+    if (tb_cs_csr_pkg::violations(set) != 16'h0060) fail("floor above r_max: wrong relations");
+    param_load(set, "floor above r_max and the ceiling");
+    set.r_min_ceil = 38'd1 << 37;
+    set.r_max = 38'd1 << 36;
+    set.r_min_def = set.r_max + 38'd1;
+    set.r_seed = set.r_min_def;
+    if (tb_cs_csr_pkg::violations(set) != 16'h0050) fail("floor above r_max: wrong relations");
+    param_load(set, "floor above r_max, under the ceiling");
     param_load(base, "default set again");
   endtask
 

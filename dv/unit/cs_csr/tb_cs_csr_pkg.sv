@@ -248,6 +248,8 @@ package tb_cs_csr_pkg;
     bits[2] = !(set.ctrl_interval < set.bucket && set.bucket < set.idle_cap);
     bits[3] = !(set.r_min_def <= set.r_seed);
     bits[4] = !(set.r_min_ceil < set.r_max);
+    bits[5] = !(set.r_min_def <= set.r_min_ceil);
+    bits[6] = !(set.r_min_def <= set.r_max);
     bits[8] = !(set.q_shift <= 8);
     bits[9] = !(set.ctrl_interval >= 1000000);
     bits[10] = !(set.w_min <= set.w_init && set.w_init <= set.w_max
@@ -297,7 +299,7 @@ package tb_cs_csr_pkg;
     needed = (128'(set.mtu) * 128'd1000000000) / 128'(horizon) + 1;
     set.r_min_def = 38'(random_range64(64'(needed), 64'(needed) + 64'(random_range64(0, 1 << 20))));
     set.r_seed = 38'(random_range64(64'(set.r_min_def), 64'd1 << 36));
-    set.r_min_ceil = 38'(random_range64(1, (64'd1 << 37) - 1));
+    set.r_min_ceil = 38'(random_range64(64'(set.r_min_def), (64'd1 << 37) - 1));
     set.r_max = 38'(random_range64(64'(set.r_min_ceil) + 1, 64'd1 << 37));
     set.a_def = 38'(random_range64(0, (64'd1 << 38) - 1));
     ceiling = 64'((128'(set.w_max) * 128'(set.r_min_def)) / 128'd1000000000);
