@@ -113,6 +113,7 @@ class cs_env;
     sb.observe_r_wb(obs.r_wb_valid, obs.r_wb_ctx, obs.r_wb_row);
     if (obs.s_valid) sb.observe_issue(obs.s_issue);
     sb.observe_wb(obs.wb_send_valid, obs.wb_send_ctx, obs.wb_send_row);
+    if (obs.param_swap) sb.param_swap();
 
     // Transfers accepted in this cycle, fb_in ahead of send_req
     if (vif.fb_valid) sb.accept_fb(vif.fb_in);

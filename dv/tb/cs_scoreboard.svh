@@ -52,6 +52,10 @@ class cs_scoreboard;
   real max_wait_error;
   real max_ece_error;
 
+  // A set that passed its check, made active in the model at the block's swap
+  cs_param_t load_set;
+  bit load_pending;
+
   function new(cs_cfg_t cfg);
     this.cfg = cfg;
     model = new(cfg);
@@ -60,6 +64,7 @@ class cs_scoreboard;
 
   function void reset();
     model.reset();
+    load_pending = 0;
     cycle = 0;
     send_exp.delete();
     fb_exp.delete();
@@ -242,6 +247,11 @@ class cs_scoreboard;
         wb.row = r_last_row.exists(issue.ctx) ? r_last_row[issue.ctx] : rrow_read(issue.ctx);
         if (wb.row.win < model.active.w_min) wb.row.win = model.active.w_min;
         if (wb.row.win > model.active.w_max) wb.row.win = model.active.w_max;
+        // The clamped W is written back and stays, which shows once a later set moves the
+        // bounds. Only a closed row can take it into the model, which may be ahead of the lane.
+        r_last_row[issue.ctx] = wb.row;
+        if (!wb.row.state.open && !model.rrows[issue.ctx].state.open)
+          model.rrows[issue.ctx].win = wb.row.win;
       end
       ROP_PKT: begin
         if (r_pending.size() == 0) begin
@@ -409,12 +419,29 @@ class cs_scoreboard;
         push_pending(SOP_READ, ctx, '0, 1, exp.status != CST_OK);
         push_r_cmd(ROP_READ, ctx, exp.status != CST_OK);
       end
-      CMD_PARAM_LOAD: exp.status = model.param_load(staged, exp.violations);
+      CMD_PARAM_LOAD: begin
+        exp.violations = model.check_param(staged);
+        exp.status = (exp.violations == '0) ? CST_OK : CST_PARAM;
+        load_set = staged;
+        load_pending = exp.violations == '0;
+      end
       CMD_ERR_POP: exp.status = CST_OK;  // the test knows the log
       default: exp.status = CST_BAD_CMD;
     endcase
     void'(take_errors(SRC_SEND));
     cmd_exp.push_back(exp);
+  endfunction
+
+  // The block swaps to the checked set once everything has drained, so events
+  // and scrubs before that run under the old set.
+  function void param_swap();
+    logic [15:0] violations;
+    if (!load_pending) begin
+      tb_error("parameter swap without a passing PARAM_LOAD");
+      return;
+    end
+    void'(model.param_load(load_set, violations));
+    load_pending = 0;
   endfunction
 
   // -------------------------------------------------------------------------

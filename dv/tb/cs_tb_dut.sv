@@ -63,6 +63,7 @@ module cs_tb_dut
   assign obs.r_wb_valid = u_dut.u_rxest.wb_valid_o;
   assign obs.r_wb_ctx = u_dut.u_rxest.wb_ctx_o;
   assign obs.r_wb_row = u_dut.u_rxest.wb_row_o;
+  assign obs.param_swap = u_dut.quiesce_req && u_dut.quiesce_ack;
 
   // Credit protocol on every channel
   cs_tb_credit_check #(
