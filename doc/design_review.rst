@@ -5,8 +5,9 @@ The architecture was reviewed before any design work by reviewers who had no
 part in it and saw only the requirements and the plan. They worked concrete
 cases through it (operations that meet on the same state, full queues, errors
 and resets in mid-operation) and recomputed its budgets. A second review of the
-plan found six more cases (rows 14 to 19). Every row below was fixed in the
-plan before the RTL was written. The last column names the test or run that
+plan found six more cases (rows 14 to 19). Rows 1 to 19 were fixed in the
+plan before the RTL was written. Rows 20 and later were found in the design
+afterwards and fixed there. The last column names the test or run that
 covers the row, or says that none does yet.
 
 .. list-table::
@@ -159,3 +160,11 @@ covers the row, or says that none does yet.
      - The scrubber writes a "binding lost" row with valid check bits, and the
        next send takes the binding from its request with F = V.
      - ``dbe_flow_scrub``.
+   * - 20
+     - A set with ``r_min_def`` above ``r_max`` (or above ``r_min_ceil``)
+       passed PARAM_LOAD, and every control step then clamped the rate below
+       its own floor.
+     - Medium
+     - PARAM_LOAD also checks ``r_min_def <= r_min_ceil`` (bit 21) and
+       ``r_min_def <= r_max`` (bit 22).
+     - ``param_coupling`` and the unit test of cs_csr.

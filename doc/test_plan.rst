@@ -252,6 +252,17 @@ in the requirements.
        included.
      - Finding 6
      - Written
+   * - ``param_coupling``
+     - For each coupling relation of PARAM_LOAD (bits 16 to 22) a set that
+       breaks it alone, and one on each boundary that must load, such as a
+       gap horizon exactly one packet's service time (refused) and one
+       ns * B/s above it (loaded). A floor above r_max always breaks bit 20
+       or 21 as well, so both pairs are loaded. The status and violation bits
+       must match the model and the set's intent, and the active set is read
+       back after every load. An aggregate opened with rate 1 starts at the
+       floor of the set in force.
+     - PARAM_LOAD call of the requirements
+     - Written
    * - ``error_flood``
      - Failing events on every channel in every cycle while the log stays
        full: counters, merging, drops, the order of the log and the 64-cycle

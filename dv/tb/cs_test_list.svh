@@ -33,6 +33,7 @@ function automatic cs_test cs_test_create(string name);
   cs_test_ece_sweep ece_sweep;
   cs_test_rx_reroute rx_reroute;
   cs_test_answer_bound answer_bound;
+  cs_test_param_coupling param_coupling;
   case (name)
     "smoke_send": begin
       smoke_send = new;
@@ -165,6 +166,10 @@ function automatic cs_test cs_test_create(string name);
     "answer_bound": begin
       answer_bound = new;
       return answer_bound;
+    end
+    "param_coupling": begin
+      param_coupling = new;
+      return param_coupling;
     end
     default: return null;
   endcase
