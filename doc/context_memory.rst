@@ -182,7 +182,22 @@ or ``num_flow``, each time an ``SOP_SCRUB`` (sender and flow) or
 ``ROP_SCRUB`` (receiver) issues. cs_evq builds the scrub operation from the
 pointers, and the operation reads and writes back its rows like any other,
 which rewrites a corrected row and so removes a single-bit error from the
-RAM.
+RAM. A double-bit error found by a scrub is repaired or poisoned by the rules
+under "Uncorrectable errors" and written back with good check bits.
+
+Scrub operations take only the lane cycles that nothing else may use
+(:doc:`event_queues`, "Scrub slots"), so the scrubber's progress is this.
+The S lane scrubs one sender row and one flow row, and the R lane one
+receiver row, in every cycle in which scrubbing is enabled and the lane has
+no operation it may issue. A full pass takes ``num_ctx`` such cycles for the
+sender and receiver RAMs and ``num_flow`` for the flow RAM (4,096 and 16,384
+at the default size). Under traffic that fills every cycle of a lane the
+scrubber of that lane stops, however long the traffic lasts, and no single-bit
+error is removed from those RAMs meanwhile, although every operation still
+corrects what it reads. Scrubbing is also suspended during a PARAM_LOAD
+quiesce. For example, a lane that is busy three cycles in four completes a
+flow pass in about 65,536 cycles (164 us at 400 MHz). Software sees a
+starved lane in ``STATUS``.
 
 Ports
 -----

@@ -50,6 +50,8 @@ Port                                Dir   Meaning
 ``r_err_valid_i``, ``r_err_i``      in    Error record of the R lane
 ``ecc_sbe_i``, ``ecc_dbe_i``        in    One pulse per RAM (``cs_ram_e``) and operation
 ``hold_s_i``, ``hold_r_i``          in    One pulse per held issue cycle
+``scrub_starved_s_i``,              in    Lane's scrub guard has run out, shown in
+``scrub_starved_r_i``                     ``STATUS[7]`` and ``STATUS[8]`` one cycle later
 ==================================  ====  =================================================
 
 Register access

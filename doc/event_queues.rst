@@ -65,6 +65,8 @@ Port                    Dir   Meaning
 ``err_o``                     ``cs_source_e`` (``SRC_SEND`` to ``SRC_EGRESS``).
 ``hold_s_o``,           out   High in every cycle in which the head of the
 ``hold_r_o``                  lane is held.
+``scrub_starved_s_o``,  out   High while the lane's scrub guard stands at
+``scrub_starved_r_o``         ``scrub_guard`` (see "Scrub slots").
 ======================  ====  ===============================================
 
 The request types are type parameters (``send_req_t``, ``fb_in_t``,
@@ -223,9 +225,8 @@ At issue each timed operation records its ctx and the threshold
 or ``w_min`` (R). The candidate is held in any cycle in which an operation
 issued in one of the last ``I_S`` = 3 cycles (S) or ``I_R`` = 6 cycles (R) has
 the same ctx and a threshold at or below the candidate's t_ns. A held
-candidate blocks its lane and is never overtaken, and the held cycle stays
-empty (no scrub goes in). ``hold_s_o`` and ``hold_r_o`` are high in every
-held cycle.
+candidate blocks its lane and is never overtaken, and the held cycle goes
+to a scrub slot. ``hold_s_o`` and ``hold_r_o`` are high in every held cycle.
 
 With the default control interval of 1 ms, two sends of one context with t
 = 5,000,000 and t = 6,000,000 that are accepted back to back issue four cycles
@@ -253,20 +254,32 @@ that counts.
 Scrub slots
 -----------
 
-While ``init_done_i`` is high and no quiesce is requested, a lane whose order
-FIFO is empty issues a scrub operation. A guard counts, per lane, the cycles
-since its last scrub slot. When it has reached ``scrub_guard`` the next cycle
-is a scrub slot whatever is waiting, and the waiting operation issues one
-cycle later. A lane therefore never goes more than ``scrub_guard`` cycles
-without a scrub slot while scrubbing is enabled. Under full load with the
-default guard of 65,536 the lane loses one slot in 65,537.
+While ``init_done_i`` is high and no quiesce is requested, a lane issues a
+scrub operation in every cycle in which it has nothing else it may issue:
+its order FIFO is empty, or its head is held. A scrub never takes a cycle in
+which a queued operation could issue, so scrubbing never delays an event or
+a credit. A source whose credit loop is exactly the four cycles of the table
+under "Credits" keeps sending one event per cycle for as long as it likes.
+
+The price is that a lane which issues an operation in every cycle gets no
+scrub slot at all, for as long as that lasts. A guard counts, per lane, the
+cycles since the lane's last scrub slot while scrubbing is enabled, and stops
+at ``scrub_guard``. While it stands there the lane is reported as starved on
+``scrub_starved_s_o`` or ``scrub_starved_r_o``, which software reads in
+``STATUS[7]`` and ``STATUS[8]`` (:doc:`interface`). The next scrub slot clears
+the guard and the report. For example, with the default guard a send_req in
+every cycle, with timestamps that advance with the clock, leaves the S lane
+without a scrub slot, and it reads as starved from the cycle after its
+65,536th full cycle. The first free cycle after the traffic is a scrub slot. The progress of the scrubber itself is given in
+:doc:`context_memory`.
 
 Quiesce
 -------
 
 While ``quiesce_req_i`` is high cs_evq releases no credit, counting instead
-what it owes, issues no scrub slot and freezes both guards. Queued operations
-keep issuing as usual, and a source may still spend the credits it holds. A
+what it owes, issues no scrub slot (a held cycle stays empty) and freezes
+both guards. Queued operations keep issuing as usual, and a source may still
+spend the credits it holds. A
 credit released in the cycle before the request rises still appears in the
 first quiesced cycle.
 
@@ -326,16 +339,19 @@ after ``init_done_i``, all channels at full rate with a depth of 4, fb_in,
 send_req and a command in one cycle, the exact hold of compressed-time pairs
 in both lanes and no hold for clock-advancing timestamps, random traffic with
 range, ece and regression errors and commands in clock and compressed time,
-mark sampling with stale marks, the scrub guard under full load, a quiesce
-under traffic, and a reset in mid-traffic followed by a send in the first
+mark sampling with stale marks, full S and R lanes that never get a scrub
+slot and read as starved once the guard runs out, a quiesce under traffic,
+and a reset in mid-traffic followed by a send in the first
 cycle that credits allow. It passes in two-state runs from random state, in
 four-state runs from X, and in Verilator.
 
-Synthesis of the unit alone at the slow corner, with 0.5 ns of input and
-output delay, meets the 2.5 ns clock by the synthesis tool's layout estimate
-(66 ps to spare). Timed as written, before any net is buffered, every path
-between registers has at least 110 ps to spare, and the paths that miss start
-at inputs: the send_req fields into the queue entry and its first-hop marks
-(-145 ps) and the spacing parameters into the hold masks (-173 ps). In the
+Synthesis of the unit alone at the slow corner (``make synth-units
+SYNTH_UNITS=cs_evq``), with 0.5 ns of input and output delay, meets the
+2.5 ns clock by the synthesis tool's layout estimate (37 ps to spare). Timed
+as written, before any net is buffered, every path between registers has at
+least 154 ps to spare, and the paths that miss start at inputs: the send_req
+fields into the queue entry (-164 ps), the spacing parameters into the hold
+masks (-167 ps) and the rx_pkt fields into their queue and order FIFO
+(-75 ps). In the
 full design the parameters come from cs_csr's registers and those paths meet,
 while the send_req paths start at the block's ports.

@@ -243,7 +243,8 @@ Offset   Name                 Acc   Contents
                                     pending, [3] log not empty, [4] an error was dropped since
                                     IRQ_STATUS[1] was last cleared, [5] double-bit error since
                                     IRQ_STATUS[2] was last cleared, [6] CMD write ignored since
-                                    the last command started
+                                    the last command started, [7] send lane scrub starved, [8]
+                                    receive lane scrub starved
 0x008    ``IRQ_STATUS``       W1C   [0] log not empty, [1] log dropped an entry, [2]
                                     double-bit error
 0x00C    ``IRQ_ENABLE``       RW    enables of IRQ_STATUS bits, reset 0
@@ -474,7 +475,13 @@ receiver row                The estimator restarts fresh, like after CTX_OPEN.
 A single-bit error is corrected, written back and counted. An error in a row
 that an older operation in flight is about to overwrite is counted and has no
 other effect. The scrubber finds errors in rows that traffic does not touch,
-in idle cycles, and its findings take the same outcome as an event's.
+and its findings take the same outcome as an event's. It uses only lane
+cycles in which no event or command could issue, so it never costs a
+transfer. A lane that is busy in every cycle is not scrubbed meanwhile. Once
+it has gone ``scrub_guard`` cycles (65,536 by default) without a scrub, with
+scrubbing enabled, its ``STATUS`` bit (7 for the send lane, 8 for the receive
+lane) is high until the lane's next scrub. The bit follows the lane one cycle
+late, so it falls in the second cycle after that scrub.
 
 When requests meet
 ------------------
@@ -512,6 +519,6 @@ one cycle
 Staged parameter writes during PARAM_LOAD         ``SLVERR``, from the ``CMD`` write to the
                                                   end of the command.
 Scrub and traffic                                 The scrubber never changes what the ports
-                                                  see.
+                                                  see and never delays an event.
 Reset and traffic                                 Events and commands in flight are lost.
 ================================================  ===========================================

@@ -63,7 +63,9 @@ module cs_csr
     input  logic        [             2:0] ecc_sbe_i,
     input  logic        [             2:0] ecc_dbe_i,
     input  logic                           hold_s_i,
-    input  logic                           hold_r_i
+    input  logic                           hold_r_i,
+    input  logic                           scrub_starved_s_i,
+    input  logic                           scrub_starved_r_i
 );
 
   localparam int unsigned NUM_REPORTER = 6;
@@ -179,6 +181,8 @@ module cs_csr
   logic           [             2:0]       ecc_dbe_q;
   logic                                    hold_s_q;
   logic                                    hold_r_q;
+  logic                                    scrub_starved_s_q;
+  logic                                    scrub_starved_r_q;
   logic           [            31:0]       error_count;
   logic           [             2:0][31:0] sbe_count;
   logic           [             2:0][31:0] dbe_count;
@@ -408,12 +412,16 @@ module cs_csr
       ecc_dbe_q   <= '0;
       hold_s_q    <= 1'b0;
       hold_r_q    <= 1'b0;
+      scrub_starved_s_q <= 1'b0;
+      scrub_starved_r_q <= 1'b0;
     end else begin
       err_valid_q <= err_valid;
       ecc_sbe_q   <= ecc_sbe_i;
       ecc_dbe_q   <= ecc_dbe_i;
       hold_s_q    <= hold_s_i;
       hold_r_q    <= hold_r_i;
+      scrub_starved_s_q <= scrub_starved_s_i;
+      scrub_starved_r_q <= scrub_starved_r_i;
     end
   end
 
@@ -484,6 +492,8 @@ module cs_csr
           read_data[4] = irq_status_q[IRQ_LOG_DROPPED];
           read_data[5] = irq_status_q[IRQ_DBE];
           read_data[6] = cmd_overrun;
+          read_data[7] = scrub_starved_s_q;
+          read_data[8] = scrub_starved_r_q;
         end
         ADDR_IRQ_STATUS: read_data[2:0] = irq_status_q;
         ADDR_IRQ_ENABLE: read_data[2:0] = irq_enable_q;

@@ -54,7 +54,9 @@ module cs_evq
     output logic           [             3:0]            err_valid_o,
     output cs_err_t        [             3:0]            err_o,
     output logic                                         hold_s_o,
-    output logic                                         hold_r_o
+    output logic                                         hold_r_o,
+    output logic                                         scrub_starved_s_o,
+    output logic                                         scrub_starved_r_o
 );
 
   localparam int unsigned DEPTH = CFG.queue_depth;
@@ -332,7 +334,7 @@ module cs_evq
   logic   [                    T_W-1:0]            s_t;
   logic   [                    T_W-1:0]            s_newest_t_q;
   logic   [                GUARD_W-1:0]            s_guard_q;
-  logic                                            s_guard_force;
+  logic                                            s_starved;
   logic   [                        1:0]            s_head_write;
   logic   [                        1:0]            s_head_push;
   logic   [                        1:0]            s_head_pop;
@@ -416,11 +418,12 @@ module cs_evq
     endcase
   end
 
-  // A scrub takes every slot in which nothing is queued, and the guard takes
-  // one slot from a waiting operation. A held cycle stays empty.
-  assign s_guard_force = scrub_enable && (s_guard_q >= GUARD_LIMIT);
-  assign s_take = !s_order_empty && !s_hold && !s_guard_force;
-  assign s_scrub = s_guard_force || (scrub_enable && s_order_empty);
+  // Scrub only in cycles the lane cannot use otherwise (nothing queued or a
+  // held head), because a forced slot would cost a source with no credit
+  // slack one transfer. The guard only reports a starved lane.
+  assign s_starved = s_guard_q >= GUARD_LIMIT;
+  assign s_take = !s_order_empty && !s_hold;
+  assign s_scrub = scrub_enable && (s_order_empty || s_hold);
   assign s_cmd_issue = s_take && (s_tag == TAG_S_CMD);
   assign fb_pop = s_take && (s_tag == TAG_FB);
   assign send_pop = s_take && (s_tag == TAG_SEND);
@@ -472,7 +475,7 @@ module cs_evq
       end
       if (s_scrub) begin
         s_guard_q <= '0;
-      end else if (scrub_enable && !s_guard_force) begin
+      end else if (scrub_enable && !s_starved) begin
         s_guard_q <= s_guard_q + 1'b1;
       end
     end
@@ -491,7 +494,7 @@ module cs_evq
   logic                                 r_hold;
   logic                                 r_timed;
   logic   [                GUARD_W-1:0] r_guard_q;
-  logic                                 r_guard_force;
+  logic                                 r_starved;
   logic   [                  CTX_W-1:0] r_ctx;
   logic   [                    T_W-1:0] r_t;
   // Every rx_pkt is timed.
@@ -542,9 +545,9 @@ module cs_evq
       .hold_o           (r_hold)
   );
 
-  assign r_guard_force = scrub_enable && (r_guard_q >= GUARD_LIMIT);
-  assign r_take = !r_order_empty && !r_hold && !r_guard_force;
-  assign r_scrub = r_guard_force || (scrub_enable && r_order_empty);
+  assign r_starved = r_guard_q >= GUARD_LIMIT;
+  assign r_take = !r_order_empty && !r_hold;
+  assign r_scrub = scrub_enable && (r_order_empty || r_hold);
   assign r_cmd_issue = r_take && (r_tag == TAG_R_CMD);
   assign rx_pop = r_take && r_timed;
 
@@ -566,14 +569,17 @@ module cs_evq
   end
 
   assign r_valid_o = r_take || r_scrub;
-  assign hold_r_o  = r_hold;
+  assign hold_r_o = r_hold;
+
+  assign scrub_starved_s_o = s_starved;
+  assign scrub_starved_r_o = r_starved;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_guard_q <= '0;
     end else if (r_scrub) begin
       r_guard_q <= '0;
-    end else if (scrub_enable && !r_guard_force) begin
+    end else if (scrub_enable && !r_starved) begin
       r_guard_q <= r_guard_q + 1'b1;
     end
   end

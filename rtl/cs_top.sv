@@ -87,6 +87,8 @@ module cs_top
   cs_err_t           [                   3:0] evq_err;
   logic                                       hold_s;
   logic                                       hold_r;
+  logic                                       scrub_starved_s;
+  logic                                       scrub_starved_r;
 
   // Port marks from the egress lane
   logic              [NUM_PORT_MAX-1:0][ECN_W-1:0] port_mark;
@@ -226,7 +228,9 @@ module cs_top
       .err_valid_o     (evq_err_valid),
       .err_o           (evq_err),
       .hold_s_o        (hold_s),
-      .hold_r_o        (hold_r)
+      .hold_r_o        (hold_r),
+      .scrub_starved_s_o(scrub_starved_s),
+      .scrub_starved_r_o(scrub_starved_r)
   );
 
   // Context memory
@@ -412,7 +416,9 @@ module cs_top
       .ecc_sbe_i      (ecc_sbe),
       .ecc_dbe_i      (ecc_dbe),
       .hold_s_i       (hold_s),
-      .hold_r_i       (hold_r)
+      .hold_r_i       (hold_r),
+      .scrub_starved_s_i(scrub_starved_s),
+      .scrub_starved_r_i(scrub_starved_r)
   );
 
   // Outputs in the caller's types

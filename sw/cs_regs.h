@@ -60,6 +60,8 @@
 #define CS_STATUS_LOG_OVERFLOW  (1u << 4)
 #define CS_STATUS_DBE_SEEN      (1u << 5)
 #define CS_STATUS_CMD_OVERRUN   (1u << 6)
+#define CS_STATUS_SCRUB_STARVED_S (1u << 7)
+#define CS_STATUS_SCRUB_STARVED_R (1u << 8)
 
 /* IRQ_STATUS (write 1 to clear) and IRQ_ENABLE */
 #define CS_IRQ_LOG_NOT_EMPTY    (1u << 0)

@@ -71,6 +71,8 @@ module tb_cs_csr_env
   logic        [             2:0] ecc_dbe;
   logic                           hold_s;
   logic                           hold_r;
+  logic                           starved_s;
+  logic                           starved_r;
 
   cs_csr #(
       .CFG   (CFG),
@@ -122,7 +124,9 @@ module tb_cs_csr_env
       .ecc_sbe_i      (ecc_sbe),
       .ecc_dbe_i      (ecc_dbe),
       .hold_s_i       (hold_s),
-      .hold_r_i       (hold_r)
+      .hold_r_i       (hold_r),
+      .scrub_starved_s_i(starved_s),
+      .scrub_starved_r_i(starved_r)
   );
 
   // ---------------------------------------------------------------------------
@@ -689,6 +693,8 @@ module tb_cs_csr_env
     ecc_dbe = '0;
     hold_s  = 1'b0;
     hold_r  = 1'b0;
+    starved_s = 1'b0;
+    starved_r = 1'b0;
     model_reset();
     shadow_reset();
   endtask
@@ -1520,6 +1526,20 @@ module tb_cs_csr_env
     drain_log("saturation");
   endtask
 
+  // STATUS[8:7] follow the two starvation inputs, one register late
+  task automatic test_scrub_starved();
+    for (int pattern = 1; pattern < 4; pattern++) begin
+      starved_s = pattern[0];
+      starved_r = pattern[1];
+      idle(2);
+      expect_reg(REG_STATUS, 32'h1 | (32'(pattern) << 7), "STATUS with a lane starved");
+    end
+    starved_s = 1'b0;
+    starved_r = 1'b0;
+    idle(2);
+    expect_reg(REG_STATUS, 32'h1, "STATUS once the lanes scrub again");
+  endtask
+
   task automatic test_irq();
     cs_err_t reports[6];
     expect_reg(REG_IRQ_STATUS, 32'h7, "IRQ_STATUS after the log tests");
@@ -1749,6 +1769,7 @@ module tb_cs_csr_env
     test_log_random();
     test_repeat_saturation();
     test_irq();
+    test_scrub_starved();
     test_log_concurrent_pop();
     reset_in_traffic(1'b0);
     reset_in_traffic(1'b1);

@@ -66,6 +66,8 @@ module tb_cs_evq;
   cs_err_t        [             3:0]            err;
   logic                                         hold_s;
   logic                                         hold_r;
+  logic                                         starved_s;
+  logic                                         starved_r;
 
   cs_evq #(
       .CFG(CFG)
@@ -108,7 +110,9 @@ module tb_cs_evq;
       .err_valid_o     (err_valid),
       .err_o           (err),
       .hold_s_o        (hold_s),
-      .hold_r_o        (hold_r)
+      .hold_r_o        (hold_r),
+      .scrub_starved_s_o(starved_s),
+      .scrub_starved_r_o(starved_r)
   );
 
   initial begin
@@ -185,7 +189,8 @@ module tb_cs_evq;
   int                    credit_count     [           4];
   int                    s_hold_cycles;
   int                    r_hold_cycles;
-  int                    forced_scrubs;
+  int                    held_scrubs;
+  int                    starved_cycles   [           2];
   int                    skips_range;
   int                    skips_regress;
   int                    discards         [           4];
@@ -328,12 +333,10 @@ module tb_cs_evq;
     bit          scrub_enable;
     bit          s_head;
     bit          s_hold;
-    bit          s_force;
     bit          s_take;
     bit          s_scrub;
     bit          r_head;
     bit          r_hold;
-    bit          r_force;
     bit          r_take;
     bit          r_scrub;
     cs_s_issue_t s_expected;
@@ -350,12 +353,15 @@ module tb_cs_evq;
     s_head = s_queue.size() > 0 && s_queue[0].accepted < cycle;
     s_hold = s_head && s_queue[0].timed &&
         held(s_history, s_queue[0].record.ctx, s_queue[0].record.t_ns);
-    s_force = scrub_enable && s_guard >= int'(CFG.scrub_guard);
-    s_take = s_head && !s_hold && !s_force;
-    s_scrub = s_force || (scrub_enable && s_queue.size() == 0);
+    s_take = s_head && !s_hold;
+    s_scrub = scrub_enable && (s_queue.size() == 0 || s_hold);
     if (hold_s !== s_hold) fail($sformatf("hold_s_o %b, model %b", hold_s, s_hold));
     if (s_hold) s_hold_cycles++;
-    if (s_force) forced_scrubs++;
+    if (s_hold && s_scrub) held_scrubs++;
+    if (starved_s !== (s_guard >= int'(CFG.scrub_guard))) begin
+      fail($sformatf("scrub_starved_s_o %b after %0d cycles without a scrub", starved_s, s_guard));
+    end
+    if (starved_s) starved_cycles[0]++;
     s_new = '{default: '0};
     if (s_take) begin
       s_expected = s_queue[0].record;
@@ -395,17 +401,21 @@ module tb_cs_evq;
     s_history[0] = s_new;
     if (s_take || s_scrub) s_last_issue = cycle;
     if (s_scrub) s_guard = 0;
-    else if (scrub_enable) s_guard++;
+    else if (scrub_enable && s_guard < int'(CFG.scrub_guard)) s_guard++;
 
     // R lane
     r_head = r_queue.size() > 0 && r_queue[0].accepted < cycle;
     r_hold = r_head && r_queue[0].timed &&
         held(r_history, r_queue[0].record.ctx, r_queue[0].record.t_ns);
-    r_force = scrub_enable && r_guard >= int'(CFG.scrub_guard);
-    r_take = r_head && !r_hold && !r_force;
-    r_scrub = r_force || (scrub_enable && r_queue.size() == 0);
+    r_take = r_head && !r_hold;
+    r_scrub = scrub_enable && (r_queue.size() == 0 || r_hold);
     if (hold_r !== r_hold) fail($sformatf("hold_r_o %b, model %b", hold_r, r_hold));
     if (r_hold) r_hold_cycles++;
+    if (r_hold && r_scrub) held_scrubs++;
+    if (starved_r !== (r_guard >= int'(CFG.scrub_guard))) begin
+      fail($sformatf("scrub_starved_r_o %b after %0d cycles without a scrub", starved_r, r_guard));
+    end
+    if (starved_r) starved_cycles[1]++;
     r_new = '{default: '0};
     if (r_take) begin
       r_expected = r_queue[0].record;
@@ -435,7 +445,7 @@ module tb_cs_evq;
     r_history[0] = r_new;
     if (r_take || r_scrub) r_last_issue = cycle;
     if (r_scrub) r_guard = 0;
-    else if (scrub_enable) r_guard++;
+    else if (scrub_enable && r_guard < int'(CFG.scrub_guard)) r_guard++;
 
     // E lane: every accepted egress_obs issues in the next cycle
     if (e_queue.size() > 0) begin
@@ -940,11 +950,10 @@ module tb_cs_evq;
     end
   endtask
 
-  // Every channel at full rate with the four-cycle source loop. Only the
-  // scrub guard takes slots from the S and R lanes.
+  // Every channel at full rate with the four-cycle source loop. No scrub
+  // takes a slot from the S or R lane.
   task automatic phase_full_rate();
     int start[4];
-    int forced;
     int window = 600;
     $display("phase: credit loop at full rate, queue depth %0d", DEPTH);
     slow_source = 1'b1;
@@ -953,14 +962,10 @@ module tb_cs_evq;
     ctx_span = 4;
     rate = '{100, 0, 100, 100};
     wait_cycles(40);
-    start  = accepted_count;
-    forced = forced_scrubs;
+    start = accepted_count;
     wait_cycles(window);
-    forced = forced_scrubs - forced;
-    check_at_least("sends accepted", accepted_count[CH_SEND] - start[CH_SEND],
-                   window - forced - 2 * DEPTH);
-    check_at_least("rx_pkt accepted", accepted_count[CH_RX] - start[CH_RX],
-                   window - forced - 2 * DEPTH);
+    check_at_least("sends accepted", accepted_count[CH_SEND] - start[CH_SEND], window);
+    check_at_least("rx_pkt accepted", accepted_count[CH_RX] - start[CH_RX], window);
     check_at_least("egress_obs accepted", accepted_count[CH_EGR] - start[CH_EGR], window - 2);
     if (s_hold_cycles != 0 || r_hold_cycles != 0) fail("hold with clock-advancing timestamps");
     traffic_off();
@@ -1146,11 +1151,13 @@ module tb_cs_evq;
     wait_idle();
   endtask
 
-  // Guard under a full S lane: fb_in and send_req at full rate
+  // Guard under full S and R lanes: fb_in, send_req and rx_pkt at full rate.
+  // Neither lane gets a scrub slot, and both read as starved once the guard
+  // has run out.
   task automatic phase_guard();
-    int forced;
+    int starved[2];
     $display("phase: scrub guard under load");
-    forced = forced_scrubs;
+    starved = starved_cycles;
     align_times();
     compressed = 1'b0;
     error_rate = 0;
@@ -1158,8 +1165,10 @@ module tb_cs_evq;
     wait_cycles(400);
     traffic_off();
     wait_idle();
-    check_at_least("forced scrub slots", forced_scrubs - forced,
-                   400 / (int'(CFG.scrub_guard) + 1) - 1);
+    check_at_least("S cycles starved", starved_cycles[0] - starved[0],
+                   400 - int'(CFG.scrub_guard) - 2 * DEPTH);
+    check_at_least("R cycles starved", starved_cycles[1] - starved[1],
+                   400 - int'(CFG.scrub_guard) - 2 * DEPTH);
   endtask
 
   initial begin
@@ -1220,8 +1229,8 @@ module tb_cs_evq;
     $display("skips: range %0d, regress %0d; discards: fb %0d (ece %0d), rx %0d, egress %0d",
              skips_range, skips_regress, discards[CH_FB], ece_discards, discards[CH_RX],
              discards[CH_EGR]);
-    $display("hold cycles: S %0d, R %0d; forced scrubs %0d", s_hold_cycles, r_hold_cycles,
-             forced_scrubs);
+    $display("hold cycles: S %0d, R %0d; scrubs in held cycles %0d; starved cycles S %0d, R %0d",
+             s_hold_cycles, r_hold_cycles, held_scrubs, starved_cycles[0], starved_cycles[1]);
     $display("commands %0d (both lanes %0d, reads %0d); quiesce acks %0d", cmds_accepted,
              cmds_both, reads_issued, quiesce_acks);
     check_at_least("send skips for range", skips_range, 10);
