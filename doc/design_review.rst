@@ -168,3 +168,15 @@ covers the row, or says that none does yet.
      - PARAM_LOAD also checks ``r_min_def <= r_min_ceil`` (bit 21) and
        ``r_min_def <= r_max`` (bit 22).
      - ``param_coupling`` and the unit test of cs_csr.
+   * - 21
+     - A source whose credit loop is exactly the four cycles of the interface
+       sends one event per cycle. After 65,536 such cycles the scrub guard
+       forced a scrub slot, the waiting event issued a cycle late, its credit
+       came back late and the source missed a cycle.
+     - Medium
+     - A scrub takes only cycles in which nothing else may issue (an empty
+       order FIFO or a held head), never one that an event could use. The
+       guard no longer forces a slot. It reports a starved lane in
+       ``STATUS``, and a lane that is busy in every cycle is not scrubbed
+       (listed in the known issues).
+     - ``zero_slack`` and the unit test of cs_evq.

@@ -31,12 +31,6 @@ Failing tests and missed targets
   With timestamps that advance with the clock both lanes take one event per
   cycle. Measured by ``make test TEST=throughput_strict SEED=1``.
 
-* The scrubber's starvation guard forces one scrub slot every 65,536 cycles
-  even under full traffic. A source whose credit loop is exactly four cycles
-  (the interface's derivation) then loses one transfer slot per guard slot,
-  so a run of more than 65,536 events at one per cycle sees one missed cycle.
-  The testbench's sources keep one credit of slack and do not show it.
-
 Not built yet
 -------------
 
@@ -90,6 +84,15 @@ Deviations and limits of the design
   (``rtl/sim/fakeregfile_128x64.sv``) are read from its pin names, because its
   Liberty file gives no function. They must be checked against the macro
   before tape-out.
+* A lane that issues an operation in every cycle gets no scrub slot, so its
+  RAMs are not scrubbed for as long as that traffic lasts. A single-bit error
+  in a row that the traffic does not read stays in the RAM meanwhile, and a
+  second upset in the same word turns it into a double-bit error. The lane
+  reads as starved in ``STATUS`` after ``scrub_guard`` cycles, but nothing
+  else happens. A scrub read from a RAM bank (or, for the flow RAM, a whole
+  RAM) that the lane's operation leaves free in that cycle would keep the
+  scrubber going without costing a transfer. It needs a second read path and
+  a hazard check against write-backs in flight, and is not built.
 * The testbench's ``settle()`` can return in the cycle an event is popped from
   a source but not yet accepted, so a command written right after it may meet
   an event still in flight. The directed lane tests use their own settle that

@@ -286,8 +286,8 @@ in the requirements.
    * - ``answer_bound``
      - One context with every send, fb_in and rx_pkt a control interval (or
        ``w_min``) after the one before, so each is held, queues kept full,
-       commands with records in both lanes in the order and forced scrubs
-       every 64 cycles. Small size. Reports the longest wait for an answer,
+       commands with records in both lanes in the order and scrubs in the
+       held cycles. Small size. Reports the longest wait for an answer,
        which the scoreboard bounds at 64 cycles.
      - Finding 12 (a directed case, not a proof)
      - Written
@@ -336,6 +336,16 @@ in the requirements.
        2.5 ns per cycle. Fails on any missed cycle or hold. A compressed-time phase
        reports its rates and hold counts.
      - Throughput target, finding 11
+     - Written
+   * - ``zero_slack``
+     - 70,000 send_req and 70,000 rx_pkt from sources that register each
+       credit before they count it (the four-cycle loop of the interface,
+       with exactly the granted credits), timestamps with the clock, at the
+       default scrub guard of 65,536. Every cycle from the first event of a
+       lane to its last must take one, with no hold. ``STATUS[8:7]`` must read
+       0 before, 3 once both lanes have run a guard of full cycles, and 0
+       after the traffic.
+     - Throughput target with no credit slack, scrub progress rule
      - Written
    * - ``rtt_fair``
      - The closed loop of two aggregates at 1 ms and 20 ms RTT through a 10 Mbit/s bottleneck
@@ -429,7 +439,8 @@ Runs
 ----
 
 Every line of ``dv/tests/suite.txt`` passes in the simulator and in
-Verilator. Beyond the suite, ``random_mix`` has passed with ``+EVENTS=20000``
+Verilator, except that ``param_coupling`` and ``zero_slack`` have been run in
+the simulator only. Beyond the suite, ``random_mix`` has passed with ``+EVENTS=20000``
 on 96 further seeds at each size in the simulator and on 32 seeds at the
 default size in Verilator, and every directed test has passed from X
 (``INIT=x``) on seed 7. Measured on the suite:
@@ -443,7 +454,7 @@ Throughput with the clock                1.000 send_req and 1.000 rx_pkt per
 Throughput in compressed time            0.28 send_req and 0.27 rx_pkt per
                                          cycle, held 2,899 (S) and 2,931 (R)
                                          of 4,058 cycles
-Longest wait for an answer               49 cycles (``answer_bound``)
+Longest wait for an answer               48 cycles (``answer_bound``)
 Largest relative wait error              4.9e-5 (waits above 1 ms)
 Largest ece error                        0.499 LSB
 Longest PARAM_LOAD under traffic         72 cycles, status polls included

@@ -11,6 +11,12 @@ virtual class cs_credit_source #(
   bit hold;
   longint unsigned sent;
 
+  // A zero-slack source registers each credit pulse before it counts it, as
+  // the interface's four-cycle loop assumes, so a credit returned late costs
+  // it a transfer.
+  bit zero_slack;
+  bit credit_q;
+
   T items[$];
   longint unsigned at_cycle[$];
 
@@ -22,12 +28,15 @@ virtual class cs_credit_source #(
     throttle_pct = 0;
     hold = 0;
     sent = 0;
+    zero_slack = 0;
+    credit_q = 0;
   endfunction
 
   pure virtual function void put_pins(bit valid, T item);
 
   function void reset();
     credits = 0;
+    credit_q = 0;
     sent = 0;
     items.delete();
     at_cycle.delete();
@@ -48,10 +57,14 @@ virtual class cs_credit_source #(
     if (!init_done) begin
       if (credit) tb_error($sformatf("%s: credit pulse while init_done is low", name));
       credits = 0;
+      credit_q = 0;
       return;
     end
-    if (credit) credits++;
-    if (credits > depth)
+    if (credit_q) credits++;
+    credit_q = 0;
+    if (zero_slack) credit_q = credit;
+    else if (credit) credits++;
+    if (credits + credit_q > depth)
       tb_error($sformatf("%s: %0d credits held, depth is %0d", name, credits, depth));
   endfunction
 

@@ -51,6 +51,7 @@ package cs_tb_pkg;
   `include "cs_test_error_flood_full.svh"
   `include "cs_test_throughput_strict.svh"
   `include "cs_test_param_coupling.svh"
+  `include "cs_test_zero_slack.svh"
   `include "cs_test_rtt_fair.svh"
   `include "cs_test_list.svh"
 

@@ -34,6 +34,7 @@ function automatic cs_test cs_test_create(string name);
   cs_test_rx_reroute rx_reroute;
   cs_test_answer_bound answer_bound;
   cs_test_param_coupling param_coupling;
+  cs_test_zero_slack zero_slack;
   case (name)
     "smoke_send": begin
       smoke_send = new;
@@ -170,6 +171,10 @@ function automatic cs_test cs_test_create(string name);
     "param_coupling": begin
       param_coupling = new;
       return param_coupling;
+    end
+    "zero_slack": begin
+      zero_slack = new;
+      return zero_slack;
     end
     default: return null;
   endcase
