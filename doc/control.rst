@@ -50,6 +50,8 @@ Port                                Dir   Meaning
 ``r_err_valid_i``, ``r_err_i``      in    Error record of the R lane
 ``ecc_sbe_i``, ``ecc_dbe_i``        in    One pulse per RAM (``cs_ram_e``) and operation
 ``hold_s_i``, ``hold_r_i``          in    One pulse per held issue cycle
+``scrub_starved_s_i``,              in    Lane's scrub guard has run out, shown in
+``scrub_starved_r_i``                     ``STATUS[7]`` and ``STATUS[8]`` one cycle later
 ==================================  ====  =================================================
 
 Register access
@@ -186,6 +188,8 @@ Bit   Hardware test
 18    two 32-bit compares, ``ctrl_interval < bucket`` and ``bucket < idle_cap``
 19    38-bit compare
 20    38-bit compare
+21    38-bit compare
+22    38-bit compare
 24    ``q_shift <= 8``
 25    ``ctrl_interval >= 1,000,000``
 26    three 33-bit compares, ``w_max <= 2^32`` and ``w_min != 0``
@@ -195,7 +199,7 @@ Bit   Hardware test
 30    ``est_pkts``, ``fold_spacing`` and ``b_target`` each not zero
 ====  ======================================================================
 
-Bits 21 to 23 and 31 are always zero. A set can fail several relations at
+Bits 23 and 31 are always zero. A set can fail several relations at
 once, and every failing bit is reported.
 
 Derived constants

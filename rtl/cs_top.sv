@@ -87,6 +87,8 @@ module cs_top
   cs_err_t           [                   3:0] evq_err;
   logic                                       hold_s;
   logic                                       hold_r;
+  logic                                       scrub_starved_s;
+  logic                                       scrub_starved_r;
 
   // Port of the egress observation accepted in this cycle
   logic              e_next_valid;
@@ -232,7 +234,9 @@ module cs_top
       .err_valid_o     (evq_err_valid),
       .err_o           (evq_err),
       .hold_s_o        (hold_s),
-      .hold_r_o        (hold_r)
+      .hold_r_o        (hold_r),
+      .scrub_starved_s_o(scrub_starved_s),
+      .scrub_starved_r_o(scrub_starved_r)
   );
 
   // Context memory
@@ -420,7 +424,9 @@ module cs_top
       .ecc_sbe_i      (ecc_sbe),
       .ecc_dbe_i      (ecc_dbe),
       .hold_s_i       (hold_s),
-      .hold_r_i       (hold_r)
+      .hold_r_i       (hold_r),
+      .scrub_starved_s_i(scrub_starved_s),
+      .scrub_starved_r_i(scrub_starved_r)
   );
 
   // Outputs in the caller's types

@@ -60,6 +60,8 @@
 #define CS_STATUS_LOG_OVERFLOW  (1u << 4)
 #define CS_STATUS_DBE_SEEN      (1u << 5)
 #define CS_STATUS_CMD_OVERRUN   (1u << 6)
+#define CS_STATUS_SCRUB_STARVED_S (1u << 7)
+#define CS_STATUS_SCRUB_STARVED_R (1u << 8)
 
 /* IRQ_STATUS (write 1 to clear) and IRQ_ENABLE */
 #define CS_IRQ_LOG_NOT_EMPTY    (1u << 0)
@@ -101,6 +103,8 @@
 #define CS_PARAM_V_TIME_ORDER       (1u << 18)
 #define CS_PARAM_V_FLOOR_SEED       (1u << 19)
 #define CS_PARAM_V_FLOOR_CEILING    (1u << 20)
+#define CS_PARAM_V_FLOOR_CLAMP      (1u << 21)
+#define CS_PARAM_V_RATE_CLAMP       (1u << 22)
 #define CS_PARAM_V_Q_SHIFT          (1u << 24)
 #define CS_PARAM_V_CTRL_INTERVAL    (1u << 25)
 #define CS_PARAM_V_WINDOWS          (1u << 26)

@@ -71,6 +71,8 @@ module tb_cs_csr_env
   logic        [             2:0] ecc_dbe;
   logic                           hold_s;
   logic                           hold_r;
+  logic                           starved_s;
+  logic                           starved_r;
 
   cs_csr #(
       .CFG   (CFG),
@@ -122,7 +124,9 @@ module tb_cs_csr_env
       .ecc_sbe_i      (ecc_sbe),
       .ecc_dbe_i      (ecc_dbe),
       .hold_s_i       (hold_s),
-      .hold_r_i       (hold_r)
+      .hold_r_i       (hold_r),
+      .scrub_starved_s_i(starved_s),
+      .scrub_starved_r_i(starved_r)
   );
 
   // ---------------------------------------------------------------------------
@@ -689,6 +693,8 @@ module tb_cs_csr_env
     ecc_dbe = '0;
     hold_s  = 1'b0;
     hold_r  = 1'b0;
+    starved_s = 1'b0;
+    starved_r = 1'b0;
     model_reset();
     shadow_reset();
   endtask
@@ -1066,7 +1072,7 @@ module tb_cs_csr_env
     param_load(base, "default set");
 
     // One relation broken at a time
-    for (int relation = 0; relation < 20; relation++) begin
+    for (int relation = 0; relation < 21; relation++) begin
       int bit_index;
       set = base;
       case (relation)
@@ -1146,6 +1152,10 @@ module tb_cs_csr_env
           set.b_target = '0;
           bit_index = 14;
         end
+        19: begin
+          set.r_min_ceil = set.r_min_def - 38'd1;
+          bit_index = 5;
+        end
         default: begin
           // Gap horizon exactly one packet's service time
           set.w_min = 33'd1 << 19;
@@ -1163,7 +1173,7 @@ module tb_cs_csr_env
     end
 
     // Limits that pass
-    for (int limit = 0; limit < 12; limit++) begin
+    for (int limit = 0; limit < 13; limit++) begin
       set = base;
       case (limit)
         0:  set.t_ss = 36'd1 << 18;
@@ -1200,6 +1210,7 @@ module tb_cs_csr_env
         end
         9:  set.w_min = set.w_init;
         10: set.w_min = 33'd1;
+        11: set.r_min_ceil = set.r_min_def;
         default: begin
           set.w_max = 33'd1000000000;
           set.b_target = 20'd8193;
@@ -1222,6 +1233,20 @@ module tb_cs_csr_env
     set.w_init = '1;
     set.est_pkts = '0;
     param_load(set, "fields at their maximum");
+    // A floor above r_max breaks its own clamp and one of the floor ceiling's
+    set = base;
+    set.r_max = 38'd1 << 20;
+    set.r_min_ceil = 38'd1 << 19;
+    set.r_min_def = set.r_max + 38'd1;
+    set.r_seed = set.r_min_def;
+    if (tb_cs_csr_pkg::violations(set) != 16'h0060) fail("floor above r_max: wrong relations");
+    param_load(set, "floor above r_max and the ceiling");
+    set.r_min_ceil = 38'd1 << 37;
+    set.r_max = 38'd1 << 36;
+    set.r_min_def = set.r_max + 38'd1;
+    set.r_seed = set.r_min_def;
+    if (tb_cs_csr_pkg::violations(set) != 16'h0050) fail("floor above r_max: wrong relations");
+    param_load(set, "floor above r_max, under the ceiling");
     param_load(base, "default set again");
   endtask
 
@@ -1501,6 +1526,20 @@ module tb_cs_csr_env
     drain_log("saturation");
   endtask
 
+  // STATUS[8:7] follow the two starvation inputs, one register late
+  task automatic test_scrub_starved();
+    for (int pattern = 1; pattern < 4; pattern++) begin
+      starved_s = pattern[0];
+      starved_r = pattern[1];
+      idle(2);
+      expect_reg(REG_STATUS, 32'h1 | (32'(pattern) << 7), "STATUS with a lane starved");
+    end
+    starved_s = 1'b0;
+    starved_r = 1'b0;
+    idle(2);
+    expect_reg(REG_STATUS, 32'h1, "STATUS once the lanes scrub again");
+  endtask
+
   task automatic test_irq();
     cs_err_t reports[6];
     expect_reg(REG_IRQ_STATUS, 32'h7, "IRQ_STATUS after the log tests");
@@ -1730,6 +1769,7 @@ module tb_cs_csr_env
     test_log_random();
     test_repeat_saturation();
     test_irq();
+    test_scrub_starved();
     test_log_concurrent_pop();
     reset_in_traffic(1'b0);
     reset_in_traffic(1'b1);
