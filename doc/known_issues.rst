@@ -93,7 +93,3 @@ Deviations and limits of the design
   (``rtl/sim/fakeregfile_128x64.sv``) are read from its pin names, because its
   Liberty file gives no function. They must be checked against the macro
   before tape-out.
-* The testbench's ``settle()`` can return in the cycle an event is popped from
-  a source but not yet accepted, so a command written right after it may meet
-  an event still in flight. The directed lane tests use their own settle that
-  samples after the edge.

@@ -52,6 +52,15 @@ Watchdog               Ends a test that runs past its cycle budget. It is the
                        only time-out.
 =====================  ==========================================================
 
+A test waits for the block to go quiet with ``settle()``. It returns when
+every source is empty, no transfer driven at a falling edge is still waiting
+for the rising edge that takes it, every answer and row write-back the
+scoreboard expects has been seen, every source holds its ``queue_depth``
+credits again and no register access is open, and then waits a given margin.
+The condition is checked after the environment has sampled the edge, never
+in the same edge, so the order in which the simulator wakes the processes of
+one edge cannot hide a transfer. The end of every test drains the same way.
+
 Some rules of the interface are also checked directly, whatever the model
 says: send_rsp echoes ctx and flow, a failed or NOP send has ``deadline_ns =
 t_ns``, a paced deadline is never before t_ns, the paced deadlines of one flow
@@ -85,8 +94,12 @@ context accepted while the command is in flight. The tests therefore keep a
 context's own events out of that window (and all S-lane events for CTX_READ,
 whose ages depend on the newest S-lane time), and the model applies a command
 in the cycle the block takes the write of ``CMD``. Traffic of other contexts
-keeps going. PARAM_LOAD and writes of ``MARK_EN`` and ``STAMP_EN`` are made
-with the channels they affect idle.
+keeps going. Writes of ``MARK_EN`` and ``STAMP_EN`` are made with the
+egress channel idle. A PARAM_LOAD is the exception to the rule above: the
+model takes the new set in the cycle of the swap, which the testbench sees at
+cs_evq's quiesce acknowledge (:doc:`event_queues`), and the events of that
+cycle and later run under the new set. Traffic may then go on through the
+load.
 
 Tests
 -----

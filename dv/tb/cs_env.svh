@@ -20,6 +20,13 @@ class cs_env;
   bit hold_on_load;
   longint unsigned load_taken_cycle;
 
+  // A transfer driven at the falling edge is in neither its source nor the
+  // scoreboard until sample() takes it at the next rising edge
+  bit in_flight;
+
+  // Raised after every sample(), so a waiter sees the state of a whole cycle
+  event sampled;
+
   // What the block holds in the registers the testbench wrote
   logic [31:0] arg0;
   logic [31:0] arg1;
@@ -43,6 +50,7 @@ class cs_env;
     in_reset = 1;
     hold_on_load = 0;
     load_taken_cycle = 0;
+    in_flight = 0;
     debug = $test$plusargs("DEBUG");
     clear_shadows();
   endfunction
@@ -72,6 +80,7 @@ class cs_env;
     forever begin
       @(posedge vif.clk);
       sample();
+      ->sampled;
       @(negedge vif.clk);
       drive();
     end
@@ -79,6 +88,7 @@ class cs_env;
 
   function void sample();
     cs_axi_txn done_write;
+    in_flight = 0;
     // Before the reset edge the outputs are whatever the flops started with
     if (in_reset) begin
       send_src.credits = 0;
@@ -114,6 +124,9 @@ class cs_env;
     if (obs.s_valid) sb.observe_issue(obs.s_issue);
     sb.observe_wb(obs.wb_send_valid, obs.wb_send_ctx, obs.wb_send_row);
 
+    // A swap in this cycle comes ahead of its acceptances
+    if (obs.quiesce_ack) sb.param_swap();
+
     // Transfers accepted in this cycle, fb_in ahead of send_req
     if (vif.fb_valid) sb.accept_fb(vif.fb_in);
     if (vif.send_valid) sb.accept_send(vif.send_req);
@@ -138,6 +151,7 @@ class cs_env;
     fb_src.drive(cycle + 1);
     rx_src.drive(cycle + 1);
     egr_src.drive(cycle + 1);
+    in_flight = vif.send_valid || vif.fb_valid || vif.rx_valid || vif.egr_valid;
     axi.drive(vif.rst_n);
   endfunction
 
@@ -157,6 +171,7 @@ class cs_env;
     axi.reset();
     sb.reset();
     clear_shadows();
+    in_flight = 0;
     cycle = 0;
     repeat (cycles) @(posedge vif.clk);
     #0.5;
@@ -205,16 +220,42 @@ class cs_env;
     return send_src.idle() && fb_src.idle() && rx_src.idle() && egr_src.idle();
   endfunction
 
-  // All stimulus sent and all answers in, then a margin for stray answers
+  function bit credits_home();
+    return send_src.credits == cfg.queue_depth && fb_src.credits == cfg.queue_depth
+        && rx_src.credits == cfg.queue_depth && egr_src.credits == cfg.queue_depth;
+  endfunction
+
+  // Nothing left to send, every transfer taken, every answer and write-back
+  // seen, every credit back and no register access open
+  function bit quiet();
+    return sources_idle() && !in_flight && sb.idle() && credits_home() && axi.idle();
+  endfunction
+
+  function string why_not_quiet();
+    string text = "";
+    if (!sources_idle())
+      text = {text, $sformatf(" queued %0d/%0d/%0d/%0d", send_src.items.size(), fb_src.items.size(),
+                              rx_src.items.size(), egr_src.items.size())};
+    if (in_flight) text = {text, " a transfer in flight"};
+    if (!sb.idle()) text = {text, " answers or write-backs due"};
+    if (!credits_home())
+      text = {text, $sformatf(" credits %0d/%0d/%0d/%0d of %0d", send_src.credits, fb_src.credits,
+                              rx_src.credits, egr_src.credits, cfg.queue_depth)};
+    if (!axi.idle()) text = {text, " a register access open"};
+    return text;
+  endfunction
+
+  // Checked after sample(), never in the same edge, so the order of the
+  // processes woken by the clock cannot hide a transfer; then a margin
   task drain(int unsigned margin = 80, longint unsigned limit = 20000);
     longint unsigned start = cycle;
-    while (!(sources_idle() && axi.idle() && sb.idle())) begin
-      @(posedge vif.clk);
+    do begin
+      @(sampled);
       if (cycle - start > limit) begin
-        tb_error("drain did not finish");
+        tb_error({"drain did not finish:", why_not_quiet()});
         return;
       end
-    end
+    end while (!quiet());
     wait_cycles(margin);
   endtask
 
@@ -375,6 +416,10 @@ class cs_env;
     if (code == CMD_PARAM_LOAD && data[31:16] != exp.violations)
       tb_error($sformatf("PARAM_LOAD violations 0x%04h, expected 0x%04h", data[31:16],
                          exp.violations));
+    if (code == CMD_PARAM_LOAD && sb.load_due) begin
+      tb_error("PARAM_LOAD completed without a quiesce acknowledge");
+      sb.param_swap();
+    end
   endtask
 
   task set_args(int unsigned ctx, int unsigned flow = 0, int unsigned port = 0, int unsigned mode = 0,

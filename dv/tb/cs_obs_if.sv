@@ -17,4 +17,7 @@ interface cs_obs_if
   logic [CTX_W-1:0] r_wb_ctx;
   cs_rrow_t         r_wb_row;
 
+  logic quiesce_req;
+  logic quiesce_ack;
+
 endinterface

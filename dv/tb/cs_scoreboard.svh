@@ -32,6 +32,10 @@ class cs_scoreboard;
   longint unsigned n_r_wb_checked;
   int unsigned next_fb_id;
 
+  // A PARAM_LOAD that passed its check, waiting for the swap
+  bit load_due;
+  cs_param_t load_set;
+
   // Statistics
   longint unsigned n_send;
   longint unsigned n_send_ok;
@@ -75,6 +79,7 @@ class cs_scoreboard;
     n_r_wb_checked = 0;
     flow_deadline.delete();
     next_fb_id = 0;
+    load_due = 0;
     err_log.delete();
     err_taken = model.err_q.size();
     foreach (err_count[s, c]) err_count[s][c] = 0;
@@ -156,6 +161,18 @@ class cs_scoreboard;
     p.optional = optional;
     p.row = (ctx < cfg.num_ctx) ? model.srow(ctx) : '0;
     s_pending.push_back(p);
+  endfunction
+
+  // The block swaps sets in the first quiesced cycle with every queue and lane
+  // empty. Events accepted from that cycle on run under the new set.
+  function void param_swap();
+    logic [15:0] violations;
+    if (!load_due) begin
+      tb_error("quiesce acknowledged with no PARAM_LOAD due");
+      return;
+    end
+    void'(model.param_load(load_set, violations));
+    load_due = 0;
   endfunction
 
   // -------------------------------------------------------------------------
@@ -409,7 +426,12 @@ class cs_scoreboard;
         push_pending(SOP_READ, ctx, '0, 1, exp.status != CST_OK);
         push_r_cmd(ROP_READ, ctx, exp.status != CST_OK);
       end
-      CMD_PARAM_LOAD: exp.status = model.param_load(staged, exp.violations);
+      CMD_PARAM_LOAD: begin
+        exp.violations = model.check_param(staged);
+        exp.status = (exp.violations == '0) ? CST_OK : CST_PARAM;
+        load_due = exp.status == CST_OK;
+        load_set = staged;
+      end
       CMD_ERR_POP: exp.status = CST_OK;  // the test knows the log
       default: exp.status = CST_BAD_CMD;
     endcase

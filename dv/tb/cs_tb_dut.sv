@@ -63,6 +63,8 @@ module cs_tb_dut
   assign obs.r_wb_valid = u_dut.u_rxest.wb_valid_o;
   assign obs.r_wb_ctx = u_dut.u_rxest.wb_ctx_o;
   assign obs.r_wb_row = u_dut.u_rxest.wb_row_o;
+  assign obs.quiesce_req = u_dut.u_evq.quiesce_req_i;
+  assign obs.quiesce_ack = u_dut.u_evq.quiesce_ack_o;
 
   // Credit protocol on every channel
   cs_tb_credit_check #(

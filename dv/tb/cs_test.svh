@@ -57,7 +57,7 @@ class cs_test;
     return env.cycle + ahead;
   endfunction
 
-  // Wait until everything sent so far is answered
+  // Wait until the environment is quiet (cs_env::quiet), then the margin
   task settle(int unsigned margin = 4);
     env.drain(margin);
   endtask

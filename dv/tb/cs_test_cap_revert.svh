@@ -11,16 +11,6 @@ class cs_test_cap_revert extends cs_test;
     return "cap_revert";
   endfunction
 
-  // Drained, checked just after the rising edge: an event driven on the falling edge is in
-  // neither the source nor the scoreboard until the environment takes it at that edge
-  task settle_lanes(int unsigned margin = 20);
-    do begin
-      @(posedge env.vif.clk);
-      #0.1;
-    end while (!(env.sources_idle() && env.axi.idle() && env.sb.idle()));
-    env.wait_cycles(margin);
-  endtask
-
   virtual function longint unsigned budget();
     return 400_000;
   endfunction
@@ -104,7 +94,7 @@ class cs_test_cap_revert extends cs_test;
     // The code moves the floor half way up
     t += 64'd1_000;
     void'(fb_event(ctx, 200, cap8, t, stepped));
-    settle_lanes();
+    settle(20);
     kept = law[ctx].r_min;
     if (kept != half_way(RATE_W'(env.sb.model.active.r_min_def) << 16, cap8))
       tb_error($sformatf("%s: testbench floor %0d after the first code", what, kept));
@@ -114,7 +104,7 @@ class cs_test_cap_revert extends cs_test;
     t_step = t + age;
     prior = law[ctx];
     pick = fb_event(ctx, 512, 0, t_step, stepped);
-    settle_lanes();
+    settle(20);
     check_row(ctx, what);
     fresh = prior;
     fresh.tx_ece = 512;
@@ -147,7 +137,7 @@ class cs_test_cap_revert extends cs_test;
     // A fresh code moves the floor half way from the kept value, not from the default
     t = t_step + 64'd1_000_000;
     void'(fb_event(ctx, 100, new_cap8, t, stepped));
-    settle_lanes();
+    settle(20);
     check_row(ctx, {what, ", after the new code"});
     if (law[ctx].r_min != half_way(kept, new_cap8))
       tb_error($sformatf("%s: testbench floor %0d after the new code", what, law[ctx].r_min));
@@ -176,7 +166,7 @@ class cs_test_cap_revert extends cs_test;
     t += 64'd1_000;
     t_code = t;
     void'(fb_event(ctx, 400, 100, t, stepped));
-    settle_lanes();
+    settle(20);
     first_default = -1;
     steps = 0;
     lowest = '1;
@@ -195,7 +185,7 @@ class cs_test_cap_revert extends cs_test;
       if (stepped && pick.defaults != (real'(t - t_code) > cap_horizon(r_in)))
         tb_error($sformatf("%s: testbench staleness disagrees with the horizon", what));
       if (law[ctx].r < lowest) lowest = law[ctx].r;
-      settle_lanes();
+      settle(20);
       if (i % 8 == 7) check_row(ctx, what);
       else if (wb_row.exists(ctx) && (wb_row[ctx].r != law[ctx].r || wb_row[ctx].r_min != law[ctx].r_min))
         tb_error($sformatf("%s: written rate %0d floor %0d, the rate law gives rate %0d floor %0d",
@@ -210,7 +200,7 @@ class cs_test_cap_revert extends cs_test;
                                                pick);
         law[ctx] = row;
         steps += stepped;
-        settle_lanes();
+        settle(20);
         check_row(ctx, {what, ", send"});
       end
     end
@@ -224,7 +214,7 @@ class cs_test_cap_revert extends cs_test;
     // Fresh code after the stale stretch
     t += 64'd1_000_000;
     void'(fb_event(ctx, 400, 120, t, stepped));
-    settle_lanes();
+    settle(20);
     check_row(ctx, "chain, fresh code");
     $display("cap_revert: chain of %0d steps, rate now %s, floor %s", steps,
              cs_test_staleness::rate_text(law[ctx].r), cs_test_staleness::rate_text(law[ctx].r_min));

@@ -43,16 +43,6 @@ class cs_test_ece_sweep extends cs_test;
     return 400_000;
   endfunction
 
-  // Drained, checked just after the rising edge: an event driven on the falling edge is in
-  // neither the source nor the scoreboard until the environment takes it at that edge
-  task settle_lanes(int unsigned margin = 20);
-    do begin
-      @(posedge env.vif.clk);
-      #0.1;
-    end while (!(env.sources_idle() && env.axi.idle() && env.sb.idle()));
-    env.wait_cycles(margin);
-  endtask
-
   task watch();
     forever begin
       @(posedge env.vif.clk);
@@ -287,7 +277,7 @@ class cs_test_ece_sweep extends cs_test;
       start += SPAN;
       while (env.rx_src.items.size() > 64) env.wait_cycles(8);
     end
-    settle_lanes();
+    settle(20);
     if (expected.size() != 0) tb_error($sformatf("%0d fb_out never came", expected.size()));
     for (int i = 0; i < CONTEXTS; i++) read_ctx(FIRST_CTX + i);
 

@@ -37,16 +37,6 @@ class cs_test_floor_idle extends cs_test;
     return "floor_idle";
   endfunction
 
-  // Drained, checked just after the rising edge: an event driven on the falling edge is in
-  // neither the source nor the scoreboard until the environment takes it at that edge
-  task settle_lanes(int unsigned margin = 20);
-    do begin
-      @(posedge env.vif.clk);
-      #0.1;
-    end while (!(env.sources_idle() && env.axi.idle() && env.sb.idle()));
-    env.wait_cycles(margin);
-  endtask
-
   task watch_responses();
     forever begin
       @(posedge env.vif.clk);
@@ -190,7 +180,7 @@ class cs_test_floor_idle extends cs_test;
     send(ctx, flows[0], bytes, t);
     for (int i = 1; i <= 3; i++) send(ctx, flows[1], bytes, t + 64'(1_000 * i));
     t += 64'd3_000;
-    settle_lanes();
+    settle(20);
     check_responses();
 
     t += 64'(gap);
@@ -200,7 +190,7 @@ class cs_test_floor_idle extends cs_test;
     send(ctx, flows[1], bytes, t + 64'd6, at + 2);
     send(ctx, flows[2], bytes, t + 64'd9, at + 3);
     t += 64'd9;
-    settle_lanes();
+    settle(20);
     check_responses();
   endtask
 
@@ -240,7 +230,7 @@ class cs_test_floor_idle extends cs_test;
     // Idle again after the FIXED aggregate has run up a long lead on one flow
     for (int i = 0; i < 12; i++) send(130, fixed_flows[0], 1500, t + 64'(i));
     t += 64'd20;
-    settle_lanes();
+    settle(20);
     check_responses();
     round(130, fixed_flows, 1500, 60_000_000, t);
     round(130, fixed_flows, 1500, 2_000_000_000, t);

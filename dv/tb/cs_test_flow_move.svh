@@ -30,16 +30,6 @@ class cs_test_flow_move extends cs_test;
     return "flow_move";
   endfunction
 
-  // Drained, checked just after the rising edge: an event driven on the falling edge is in
-  // neither the source nor the scoreboard until the environment takes it at that edge
-  task settle_lanes(int unsigned margin = 20);
-    do begin
-      @(posedge env.vif.clk);
-      #0.1;
-    end while (!(env.sources_idle() && env.axi.idle() && env.sb.idle()));
-    env.wait_cycles(margin);
-  endtask
-
   task watch_responses();
     forever begin
       @(posedge env.vif.clk);
@@ -74,7 +64,7 @@ class cs_test_flow_move extends cs_test;
 
   // Paced deadlines of a flow never decrease; a NOP aggregate answers t_ns and leaves them
   task check_responses();
-    settle_lanes();
+    settle(20);
     while (sent.size() > 0 && seen.size() > 0) begin
       sent_t item;
       cs_send_rsp_t rsp;

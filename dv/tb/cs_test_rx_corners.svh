@@ -56,16 +56,6 @@ class cs_test_rx_corners extends cs_test;
     return "rx_corners";
   endfunction
 
-  // Drained, checked just after the rising edge: an event driven on the falling edge is in
-  // neither the source nor the scoreboard until the environment takes it at that edge
-  task settle_lanes(int unsigned margin = 20);
-    do begin
-      @(posedge env.vif.clk);
-      #0.1;
-    end while (!(env.sources_idle() && env.axi.idle() && env.sb.idle()));
-    env.wait_cycles(margin);
-  endtask
-
   // fb_out and the receiver write-back are sampled at the edge, acceptances just after it,
   // once the model has taken them
   task watch();
@@ -259,7 +249,7 @@ class cs_test_rx_corners extends cs_test;
               logic [T_W-1:0] at_time, outcome_e outcome, string what);
     t = at_time;
     env.rx(ctx, ecn, cap8, bytes, t);
-    settle_lanes();
+    settle(20);
     if (last_outcome != outcome)
       tb_error($sformatf("%s: the packet at %0d gave %s, the case needs %s", what, t,
                          last_outcome.name(), outcome.name()));
@@ -277,7 +267,7 @@ class cs_test_rx_corners extends cs_test;
       env.rx(ctx, $urandom_range(ecn_high, ecn_low), caps[$urandom_range(caps.size() - 1)], bytes,
              t, spread ? at + 64'(8 * i) : 0);
     end
-    settle_lanes();
+    settle(20);
   endtask
 
   // Onset on an idle estimate, a mean just below and at one half, by time

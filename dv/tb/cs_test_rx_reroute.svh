@@ -22,16 +22,6 @@ class cs_test_rx_reroute extends cs_test;
     return "rx_reroute";
   endfunction
 
-  // Drained, checked just after the rising edge: an event driven on the falling edge is in
-  // neither the source nor the scoreboard until the environment takes it at that edge
-  task settle_lanes(int unsigned margin = 20);
-    do begin
-      @(posedge env.vif.clk);
-      #0.1;
-    end while (!(env.sources_idle() && env.axi.idle() && env.sb.idle()));
-    env.wait_cycles(margin);
-  endtask
-
   // MIN over the nonzero codes of the window; a restart takes its own code, zero included
   task watch();
     forever begin
@@ -89,7 +79,7 @@ class cs_test_rx_reroute extends cs_test;
       t += 64'd200_000;
       env.rx(CTX, 4, caps[i%caps.size()], 1500, t);
     end
-    settle_lanes();
+    settle(20);
     if (expected.size() != windows) tb_error($sformatf("%s: a window closed too soon", what));
   endtask
 
@@ -101,9 +91,9 @@ class cs_test_rx_reroute extends cs_test;
     while (expected.size() == windows) begin
       t += 64'd200_000;
       env.rx(CTX, 4, caps[$urandom_range(caps.size() - 1)], 1500, t);
-      settle_lanes(2);
+      settle(2);
     end
-    settle_lanes();
+    settle(20);
   endtask
 
   virtual task body();
@@ -128,7 +118,7 @@ class cs_test_rx_reroute extends cs_test;
     restart_next = 1;
     phase = "onset";
     env.rx(CTX, 4, 100, 1500, t);
-    settle_lanes();
+    settle(20);
     codes.push_back(next_close_cap("onset"));
     to_close(slow_path, "slow path");
     codes.push_back(next_close_cap("slow path"));
@@ -164,7 +154,7 @@ class cs_test_rx_reroute extends cs_test;
     restart_next = 1;
     phase = "gap restart";
     env.rx(CTX, 4, 0, 1500, t);
-    settle_lanes();
+    settle(20);
     void'(next_close_cap("gap restart"));
     to_close(fast_path, "fast path after the gap");
     if (next_close_cap("fast path after the gap") != 140)
@@ -185,7 +175,7 @@ class cs_test_rx_reroute extends cs_test;
         if (target > 128'(p.r_min_ceil)) target = 128'(p.r_min_ceil);
         floor_rate = RATE_W'((128'(floor_rate) + (target << 16)) >> 1);
       end
-      settle_lanes();
+      settle(20);
       if (!wb_row.exists(CTX) || wb_row[CTX].r_min != floor_rate)
         tb_error($sformatf("code %0d fed back: floor written %0d, expected %0d", codes[i],
                            wb_row.exists(CTX) ? wb_row[CTX].r_min : '0, floor_rate));

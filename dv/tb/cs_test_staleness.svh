@@ -37,16 +37,6 @@ class cs_test_staleness extends cs_test;
     return "staleness";
   endfunction
 
-  // Drained, checked just after the rising edge: an event driven on the falling edge is in
-  // neither the source nor the scoreboard until the environment takes it at that edge
-  task settle_lanes(int unsigned margin = 20);
-    do begin
-      @(posedge env.vif.clk);
-      #0.1;
-    end while (!(env.sources_idle() && env.axi.idle() && env.sb.idle()));
-    env.wait_cycles(margin);
-  endtask
-
   // -------------------------------------------------------------------------
   // Rate law, exact integer arithmetic
   // -------------------------------------------------------------------------
@@ -374,20 +364,20 @@ class cs_test_staleness extends cs_test;
     if (local_mark) begin
       t_egress = t;
       env.egress(port, 4 * strength, 48'd1_000, 0, 0, t_egress);
-      settle_lanes();
+      settle(20);
       void'(send_event(ctx, strength, t, stepped));
-      settle_lanes();
+      settle(20);
       env.egress(port, 0, 48'd2_000, 0, 0, t_egress);
     end else begin
       fb_event(ctx, strength, 0, t);
     end
-    settle_lanes();
+    settle(20);
 
     // The step
     t_step = t + age;
     prior = law[ctx];
     pick = send_event(ctx, 0, t_step, stepped);
-    settle_lanes();
+    settle(20);
     check_rate(ctx, what, r);
     read_check_age(local_mark ? REG_RES_AGE_LOC_LO : REG_RES_AGE_FB_LO, age, what);
     t = t_step;

@@ -38,16 +38,6 @@ class cs_test_wait_sweep extends cs_test;
     return "wait_sweep";
   endfunction
 
-  // Drained, checked just after the rising edge: an event driven on the falling edge is in
-  // neither the source nor the scoreboard until the environment takes it at that edge
-  task settle_lanes(int unsigned margin = 20);
-    do begin
-      @(posedge env.vif.clk);
-      #0.1;
-    end while (!(env.sources_idle() && env.axi.idle() && env.sb.idle()));
-    env.wait_cycles(margin);
-  endtask
-
   task watch_responses();
     forever begin
       @(posedge env.vif.clk);
@@ -164,7 +154,7 @@ class cs_test_wait_sweep extends cs_test;
       t += 64'($urandom_range(3));
       send(ctx, flows[$urandom_range(FLOWS - 1)], (bytes == 0) ? packet_size() : bytes, t);
     end
-    settle_lanes();
+    settle(20);
     check_responses();
 
     // The operands against the model's
