@@ -62,7 +62,7 @@ covers the row, or says that none does yet.
      - High
      - The quiesce suspends scrub slots and the starvation guard until the
        swap.
-     - ``param_load_traffic`` and the unit tests of cs_evq and cs_csr.
+     - ``param_load_traffic``, ``param_load_live`` and the unit tests of cs_evq and cs_csr.
    * - 7
      - The block is reset alone while the source holds four credits. After the
        sweep the block grants four more and eight transfers meet a four-entry

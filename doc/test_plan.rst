@@ -265,6 +265,25 @@ in the requirements.
        included.
      - Finding 6
      - Written
+   * - ``param_load_live``
+     - Twelve PARAM_LOADs of three sets that change every lane, with every
+       channel still sending through the quiesce. The sources spend the
+       credits they hold, the block holds the credits of what it pops, and
+       the model swaps sets at the acknowledge. No credit may come back while
+       the request is high, except one released in the cycle before it rose.
+       At least half the loads must take events while quiescing and every
+       channel must see held credits returned, or the test fails. Each load
+       must finish within 150 cycles, status polls included.
+     - Finding 6, the PARAM_LOAD rule of :doc:`interface`
+     - Written
+   * - ``rate_max``
+     - A set with r_max = 2^20 B/s and a_def = 2^20 B/s^2. One MBECN
+       aggregate steps every control interval from r_seed through slow start
+       into r_max, then an ece of 256 ends slow start and cuts it, and the
+       probe and the slope bring it back to r_max. Five more steps at the
+       ceiling each time, and CTX_READ must return exactly r_max.
+     - Rate law, the clamp to r_max
+     - Written
    * - ``error_flood``
      - Failing events on every channel in every cycle while the log stays
        full: counters, merging, drops, the order of the log and the 64-cycle

@@ -33,6 +33,8 @@ function automatic cs_test cs_test_create(string name);
   cs_test_ece_sweep ece_sweep;
   cs_test_rx_reroute rx_reroute;
   cs_test_answer_bound answer_bound;
+  cs_test_param_load_live param_load_live;
+  cs_test_rate_max rate_max;
   case (name)
     "smoke_send": begin
       smoke_send = new;
@@ -165,6 +167,14 @@ function automatic cs_test cs_test_create(string name);
     "answer_bound": begin
       answer_bound = new;
       return answer_bound;
+    end
+    "param_load_live": begin
+      param_load_live = new;
+      return param_load_live;
+    end
+    "rate_max": begin
+      rate_max = new;
+      return rate_max;
     end
     default: return null;
   endcase
