@@ -2,13 +2,15 @@
 """Run simulation entries in parallel and count passes and failures."""
 
 import argparse
+import itertools
 import os
+import queue
 import re
 import signal
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 # A line ending in "known" is a listed known issue: its failure is reported but does not
@@ -104,58 +106,86 @@ def main():
     common = ["make", "--no-print-directory", "-s", f"SIM={args.sim}"]
     jobs = max(1, args.jobs)
 
-    # Build each testbench once, ahead of its runs
-    benches = sorted({(kind, name if kind == "unit" else "top") for kind, name, _, _, _ in entries})
-    broken = {}
-    with ThreadPoolExecutor(jobs) as pool:
-        futures = {}
-        for kind, name in benches:
-            log = logs / f"build_{name}.log"
-            command = common + ["sim-build"] + make_vars(kind, name)
-            futures[pool.submit(run, command, log, args.timeout)] = (kind, name, log)
-        for future in as_completed(futures):
-            kind, name, log = futures[future]
-            code, _ = future.result()
-            if code != 0:
-                broken[(kind, name)] = log
-                print(f"build of {name} failed ({'time-out' if code is None else f'exit {code}'}), see {log}")
-                print(tail(log), flush=True)
+    # Each testbench is built once, and its runs are queued as soon as its build
+    # is done. A bench's runs go ahead of the builds after it, and the top-level
+    # bench, which builds longest and has the longest runs, goes first.
+    benches = {}
+    for entry in entries:
+        kind, name = entry[0], entry[1]
+        benches.setdefault((kind, name if kind == "unit" else "top"), []).append(entry)
+    order = sorted(benches, key=lambda bench: (bench[0] != "top", bench[1]))
+    rank = {bench: number for number, bench in enumerate(order)}
+
+    tasks = queue.PriorityQueue()
+    results = queue.Queue()
+    serial = itertools.count()
+    for bench in order:
+        tasks.put(((rank[bench], 0), next(serial), ("build", bench)))
+
+    def work():
+        while True:
+            _, _, task = tasks.get()
+            if task is None:
+                return
+            if task[0] == "build":
+                kind, name = task[1]
+                log = logs / f"build_{name}.log"
+                command = common + ["sim-build"] + make_vars(kind, name)
+            else:
+                kind, name, seed, init, known = task[1]
+                log = logs / f"{kind}_{name}_{seed}{'_x' if init else ''}.log"
+                command = common + ["sim-run", f"SEED={seed}", f"INIT={init or args.init}",
+                                    f"PLUSARGS={args.plusargs}"] + make_vars(kind, name)
+                if kind == "top":
+                    command.append(f"TEST={name}")
+            results.put((task, log) + run(command, log, args.timeout))
+
+    workers = [threading.Thread(target=work, daemon=True) for _ in range(jobs)]
+    for worker in workers:
+        worker.start()
 
     passed = 0
     known_failures = 0
     failed = len(errors)
-    with ThreadPoolExecutor(jobs) as pool:
-        futures = {}
-        for kind, name, seed, init, known in entries:
-            label = f"{kind} {name} {seed}" + (" x" if init else "") + (" known" if known else "")
-            bench = (kind, name if kind == "unit" else "top")
-            if bench in broken:
-                print(f"FAIL  {label}  (build failed)", flush=True)
-                failed += 1
-                continue
-            log = logs / f"{kind}_{name}_{seed}{'_x' if init else ''}.log"
-            command = common + ["sim-run", f"SEED={seed}", f"INIT={init or args.init}",
-                                f"PLUSARGS={args.plusargs}"] + make_vars(kind, name)
-            if kind == "top":
-                command.append(f"TEST={name}")
-            futures[pool.submit(run, command, log, args.timeout)] = (label, log, known)
-        for future in as_completed(futures):
-            label, log, known = futures[future]
-            code, seconds = future.result()
-            ok, reason = verdict(code, log)
-            if known and ok:
-                failed += 1
-                print(f"FAIL  {label}  (passes now: take it off the known issues)", flush=True)
-            elif known:
-                known_failures += 1
-                print(f"KNOWN {label}  ({reason}, {seconds:.0f} s, see {log})", flush=True)
-            elif ok:
-                passed += 1
-                print(f"PASS  {label}  ({seconds:.0f} s)", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL  {label}  ({reason}, {seconds:.0f} s, see {log})")
+    waiting = len(benches)
+    while waiting:
+        task, log, code, seconds = results.get()
+        waiting -= 1
+        if task[0] == "build":
+            bench = task[1]
+            if code != 0:
+                print(f"build of {bench[1]} failed ({'time-out' if code is None else f'exit {code}'}), see {log}")
                 print(tail(log), flush=True)
+                for kind, name, seed, init, known in benches[bench]:
+                    label = f"{kind} {name} {seed}" + (" x" if init else "") + (" known" if known else "")
+                    print(f"FAIL  {label}  (build failed)", flush=True)
+                    failed += 1
+                continue
+            print(f"built {bench[1]}  ({seconds:.0f} s)", flush=True)
+            for entry in benches[bench]:
+                tasks.put(((rank[bench], 1), next(serial), ("run", entry)))
+                waiting += 1
+            continue
+        kind, name, seed, init, known = task[1]
+        label = f"{kind} {name} {seed}" + (" x" if init else "") + (" known" if known else "")
+        ok, reason = verdict(code, log)
+        if known and ok:
+            failed += 1
+            print(f"FAIL  {label}  (passes now: take it off the known issues)", flush=True)
+        elif known:
+            known_failures += 1
+            print(f"KNOWN {label}  ({reason}, {seconds:.0f} s, see {log})", flush=True)
+        elif ok:
+            passed += 1
+            print(f"PASS  {label}  ({seconds:.0f} s)", flush=True)
+        else:
+            failed += 1
+            print(f"FAIL  {label}  ({reason}, {seconds:.0f} s, see {log})")
+            print(tail(log), flush=True)
+    for _ in workers:
+        tasks.put(((len(order), 0), next(serial), None))
+    for worker in workers:
+        worker.join()
 
     if known_failures:
         print(f"{known_failures} known issues failed as listed in doc/known_issues.rst", flush=True)
