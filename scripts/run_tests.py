@@ -138,7 +138,12 @@ def main():
                                     f"PLUSARGS={args.plusargs}"] + make_vars(kind, name)
                 if kind == "top":
                     command.append(f"TEST={name}")
-            results.put((task, log) + run(command, log, args.timeout))
+            outcome = run(command, log, args.timeout)
+            # Queue the runs before taking the next task, so they go ahead of the next build
+            if task[0] == "build" and outcome[0] == 0:
+                for entry in benches[task[1]]:
+                    tasks.put(((rank[task[1]], 1), next(serial), ("run", entry)))
+            results.put((task, log) + outcome)
 
     workers = [threading.Thread(target=work, daemon=True) for _ in range(jobs)]
     for worker in workers:
@@ -162,9 +167,7 @@ def main():
                     failed += 1
                 continue
             print(f"built {bench[1]}  ({seconds:.0f} s)", flush=True)
-            for entry in benches[bench]:
-                tasks.put(((rank[bench], 1), next(serial), ("run", entry)))
-                waiting += 1
+            waiting += len(benches[bench])
             continue
         kind, name, seed, init, known = task[1]
         label = f"{kind} {name} {seed}" + (" x" if init else "") + (" known" if known else "")
