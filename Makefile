@@ -92,7 +92,7 @@ help:
 	@echo "  SIM=$(SIM)  the team simulator (default) or verilator"
 	@echo "  INIT=random  the design starts from random state; INIT=x starts it from X"
 	@echo "  PLUSARGS='+name=value'  more plusargs for every run"
-	@echo "  TIMEOUT=$(TIMEOUT)  seconds for each build and run"
+	@echo "  TIMEOUT=$(TIMEOUT)  seconds for each run (a build may take an hour)"
 	@echo "Suite lines are 'top NAME SEED' or 'unit NAME SEED', then 'x' to start from X, then 'known' for a listed known issue."
 	@echo "Tools and their versions are listed in tools/README.rst."
 

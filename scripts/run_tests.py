@@ -87,7 +87,9 @@ def main():
     parser.add_argument("--plusargs", default="")
     parser.add_argument("--logs", required=True)
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
-    parser.add_argument("--timeout", type=float, default=900)
+    parser.add_argument("--timeout", type=float, default=900, help="seconds for each run")
+    # A coverage build of the top-level bench takes over 15 minutes on two busy cores
+    parser.add_argument("--build-timeout", type=float, default=3600, help="seconds for each build")
     args = parser.parse_args()
 
     entries, errors = parse(args.entry, "command line")
@@ -138,7 +140,7 @@ def main():
                                     f"PLUSARGS={args.plusargs}"] + make_vars(kind, name)
                 if kind == "top":
                     command.append(f"TEST={name}")
-            outcome = run(command, log, args.timeout)
+            outcome = run(command, log, args.build_timeout if task[0] == "build" else args.timeout)
             # Queue the runs before taking the next task, so they go ahead of the next build
             if task[0] == "build" and outcome[0] == 0:
                 for entry in benches[task[1]]:
