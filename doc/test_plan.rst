@@ -468,6 +468,8 @@ Longest wait for an answer               49 cycles (``answer_bound``)
 Largest relative wait error              4.9e-5 (waits above 1 ms)
 Largest ece error                        0.499 LSB
 Longest PARAM_LOAD under traffic         72 cycles, status polls included
+Longest PARAM_LOAD, traffic through it   79 cycles, status polls included
+                                         (``param_load_live``)
 =======================================  ====================================
 
 The closed loop (``rtt_fair``) runs and misses its fairness target, as
