@@ -97,7 +97,3 @@ Deviations and limits of the design
   RAM) that the lane's operation leaves free in that cycle would keep the
   scrubber going without costing a transfer. It needs a second read path and
   a hazard check against write-backs in flight, and is not built.
-* The testbench's ``settle()`` can return in the cycle an event is popped from
-  a source but not yet accepted, so a command written right after it may meet
-  an event still in flight. The directed lane tests use their own settle that
-  samples after the edge.

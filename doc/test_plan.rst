@@ -52,6 +52,15 @@ Watchdog               Ends a test that runs past its cycle budget. It is the
                        only time-out.
 =====================  ==========================================================
 
+A test waits for the block to go quiet with ``settle()``. It returns when
+every source is empty, no transfer driven at a falling edge is still waiting
+for the rising edge that takes it, every answer and row write-back the
+scoreboard expects has been seen, every source holds its ``queue_depth``
+credits again and no register access is open, and then waits a given margin.
+The condition is checked after the environment has sampled the edge, never
+in the same edge, so the order in which the simulator wakes the processes of
+one edge cannot hide a transfer. The end of every test drains the same way.
+
 Some rules of the interface are also checked directly, whatever the model
 says: send_rsp echoes ctx and flow, a failed or NOP send has ``deadline_ns =
 t_ns``, a paced deadline is never before t_ns, the paced deadlines of one flow
@@ -85,8 +94,12 @@ context accepted while the command is in flight. The tests therefore keep a
 context's own events out of that window (and all S-lane events for CTX_READ,
 whose ages depend on the newest S-lane time), and the model applies a command
 in the cycle the block takes the write of ``CMD``. Traffic of other contexts
-keeps going. PARAM_LOAD and writes of ``MARK_EN`` and ``STAMP_EN`` are made
-with the channels they affect idle.
+keeps going. Writes of ``MARK_EN`` and ``STAMP_EN`` are made with the
+egress channel idle. A PARAM_LOAD is the exception to the rule above: the
+model takes the new set in the cycle of the swap, which the testbench sees at
+cs_evq's quiesce acknowledge (:doc:`event_queues`), and the events of that
+cycle and later run under the new set. Traffic may then go on through the
+load.
 
 Tests
 -----
@@ -271,6 +284,25 @@ in the requirements.
        back after every load. An aggregate opened with rate 1 starts at the
        floor of the set in force.
      - PARAM_LOAD call of the requirements
+     - Written
+   * - ``param_load_live``
+     - Twelve PARAM_LOADs of three sets that change every lane, with every
+       channel still sending through the quiesce. The sources spend the
+       credits they hold, the block holds the credits of what it pops, and
+       the model swaps sets at the acknowledge. No credit may come back while
+       the request is high, except one released in the cycle before it rose.
+       At least half the loads must take events while quiescing and every
+       channel must see held credits returned, or the test fails. Each load
+       must finish within 150 cycles, status polls included.
+     - Finding 6, the PARAM_LOAD rule of :doc:`interface`
+     - Written
+   * - ``rate_max``
+     - A set with r_max = 2^20 B/s and a_def = 2^20 B/s^2. One MBECN
+       aggregate steps every control interval from r_seed through slow start
+       into r_max, then an ece of 256 ends slow start and cuts it, and the
+       probe and the slope bring it back to r_max. Five more steps at the
+       ceiling each time, and CTX_READ must return exactly r_max.
+     - Rate law, the clamp to r_max
      - Written
    * - ``error_flood``
      - Failing events on every channel in every cycle while the log stays
@@ -468,6 +500,8 @@ Longest wait for an answer               48 cycles (``answer_bound``)
 Largest relative wait error              4.9e-5 (waits above 1 ms)
 Largest ece error                        0.499 LSB
 Longest PARAM_LOAD under traffic         72 cycles, status polls included
+Longest PARAM_LOAD, traffic through it   79 cycles, status polls included
+                                         (``param_load_live``)
 =======================================  ====================================
 
 The closed loop (``rtt_fair``) runs and misses its fairness target, as

@@ -35,6 +35,10 @@ class cs_scoreboard;
   // A gate netlist has no lane observation points, so only the ports are checked
   bit pins_only;
 
+  // A PARAM_LOAD that passed its check, waiting for the swap
+  bit load_due;
+  cs_param_t load_set;
+
   // Statistics
   longint unsigned n_send;
   longint unsigned n_send_ok;
@@ -55,10 +59,6 @@ class cs_scoreboard;
   real max_wait_error;
   real max_ece_error;
 
-  // A set that passed its check, made active in the model at the block's swap
-  cs_param_t load_set;
-  bit load_pending;
-
   function new(cs_cfg_t cfg);
     this.cfg = cfg;
     model = new(cfg);
@@ -67,7 +67,6 @@ class cs_scoreboard;
 
   function void reset();
     model.reset();
-    load_pending = 0;
     cycle = 0;
     send_exp.delete();
     fb_exp.delete();
@@ -83,6 +82,7 @@ class cs_scoreboard;
     n_r_wb_checked = 0;
     flow_deadline.delete();
     next_fb_id = 0;
+    load_due = 0;
     err_log.delete();
     err_taken = model.err_q.size();
     foreach (err_count[s, c]) err_count[s][c] = 0;
@@ -166,6 +166,18 @@ class cs_scoreboard;
     p.optional = optional;
     p.row = (ctx < cfg.num_ctx) ? model.srow(ctx) : '0;
     s_pending.push_back(p);
+  endfunction
+
+  // The block swaps sets in the first quiesced cycle with every queue and lane
+  // empty. Events accepted from that cycle on run under the new set.
+  function void param_swap();
+    logic [15:0] violations;
+    if (!load_due) begin
+      tb_error("quiesce acknowledged with no PARAM_LOAD due");
+      return;
+    end
+    void'(model.param_load(load_set, violations));
+    load_due = 0;
   endfunction
 
   // -------------------------------------------------------------------------
@@ -427,26 +439,14 @@ class cs_scoreboard;
       CMD_PARAM_LOAD: begin
         exp.violations = model.check_param(staged);
         exp.status = (exp.violations == '0) ? CST_OK : CST_PARAM;
+        load_due = exp.status == CST_OK;
         load_set = staged;
-        load_pending = exp.violations == '0;
       end
       CMD_ERR_POP: exp.status = CST_OK;  // the test knows the log
       default: exp.status = CST_BAD_CMD;
     endcase
     void'(take_errors(SRC_SEND));
     cmd_exp.push_back(exp);
-  endfunction
-
-  // The block swaps to the checked set once everything has drained, so events
-  // and scrubs before that run under the old set.
-  function void param_swap();
-    logic [15:0] violations;
-    if (!load_pending) begin
-      tb_error("parameter swap without a passing PARAM_LOAD");
-      return;
-    end
-    void'(model.param_load(load_set, violations));
-    load_pending = 0;
   endfunction
 
   // -------------------------------------------------------------------------

@@ -36,6 +36,8 @@ function automatic cs_test cs_test_create(string name);
   cs_test_answer_bound answer_bound;
   cs_test_param_coupling param_coupling;
   cs_test_zero_slack zero_slack;
+  cs_test_param_load_live param_load_live;
+  cs_test_rate_max rate_max;
   case (name)
     "smoke_send": begin
       smoke_send = new;
@@ -180,6 +182,14 @@ function automatic cs_test cs_test_create(string name);
     "zero_slack": begin
       zero_slack = new;
       return zero_slack;
+    end
+    "param_load_live": begin
+      param_load_live = new;
+      return param_load_live;
+    end
+    "rate_max": begin
+      rate_max = new;
+      return rate_max;
     end
     default: return null;
   endcase
