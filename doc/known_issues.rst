@@ -21,10 +21,28 @@ Failing tests and missed targets
   corner, while its layout estimate gives +61.9 ps. Two rounds of RTL work
   took the worst slack from -492 ps. The paths that remain are the egress
   window fold behind the port read (stage 0 of cs_egress), the pacer's
-  stage-11 increment compare, the rate step's proportional product and final
-  sum, and two products in cs_rxest. A fix of the egress path needs the window
+  stage-10 partial products (below), the rate step's proportional product and
+  final sum, and two products in cs_rxest. A fix of the egress path needs the window
   read a cycle earlier, in the acceptance cycle. The place-and-route flow
   (``make pnr``) does not exist yet, so no routed figure is available.
+* The send lane outside the rate step still misses 400 MHz, by less. The
+  pacer no longer scales r_in at stage 10 (cs_rate hands it on in bytes per
+  ns), so the V increment's products have stage 10 to themselves and the
+  compares moved to stage 12. ``make synth`` then gave a worst slack of
+  -164.8 ps for cs_pacer, cs_rate (without cs_rate_step) and cs_ctxmem, where
+  the same netlist as written had -240.6 ps, and a total of -3.4 ns over 42
+  endpoints. The whole top reached -339.5 ps and -24.1 ns in that run, its
+  worst paths being in cs_egress. The failing paths are the six partial
+  products of stage 10 (``r_ns * dt`` in quarters and ``r_ns * idle_cap`` in
+  halves). In each, the Booth select of one operand drives a row of 30 bits
+  without buffers and the final adder is built for area, so the report
+  misses where the layout estimate meets. Encoding dt in cs_rate, where it is
+  known from stage 4 on, would take the select logic out of stage 10. Two
+  smaller misses remain in cs_rate: the sum of the four scaled slices of the
+  early r_in at stage 8 (-15.7 ps) and the r' exit path at stage 9 (-9.6 ps),
+  which now also feeds a private copy of r' for the scaling at position 10.
+  Slack figures move by up to 200 ps between runs of synthesis on unrelated
+  edits, so each figure above belongs to one run.
 * Throughput in compressed time is below one event per cycle: 0.25 send_req
   and 0.14 rx_pkt per cycle when consecutive events of one context are a
   control interval (or ``w_min``) apart in t_ns, because of the issue hold.
