@@ -662,11 +662,11 @@ module cs_pacer
   late_t late17;
 
   always_comb begin
-    deadline_old = late_q[S_DHOME].frow.last_deadline
-        & half_mask({deadline_pick_q[1][0], deadline_pick_q[0][0]});
+    deadline_old = late_q[S_DHOME].frow.last_deadline &
+        half_mask({deadline_pick_q[1][0], deadline_pick_q[0][0]});
     for (int k = 1; k <= S_FWD_FLOW; k++) begin
-      deadline_old |= flow_view_i[S_DHOME+k].last_deadline
-          & half_mask({deadline_pick_q[1][k], deadline_pick_q[0][k]});
+      deadline_old |= flow_view_i[S_DHOME+k].last_deadline &
+          half_mask({deadline_pick_q[1][k], deadline_pick_q[0][k]});
     end
   end
 

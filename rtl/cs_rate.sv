@@ -537,7 +537,9 @@ module cs_rate
 
   // The scaled rate belongs to r_in
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[S_VINC] |-> stage_q[S_VINC].rate_ns == cs_rate_ns(stage_q[S_VINC].r_in))
+      valid_q[S_VINC] |-> stage_q[S_VINC].rate_ns == cs_rate_ns(
+      stage_q[S_VINC].r_in
+  ))
   else $error("cs_rate: r_in in bytes per ns differs from r_in");
 
   // Operations arrive fully known
