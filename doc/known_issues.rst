@@ -36,18 +36,21 @@ Failing tests and missed targets
   (the interface's derivation) then loses one transfer slot per guard slot,
   so a run of more than 65,536 events at one per cycle sees one missed cycle.
   The testbench's sources keep one credit of slack and do not show it.
+* ``make coverage`` is slow, although it passes (lines 100.0 %, branches
+  99.8 % after the exclusions in ``dv/coverage/exclusions.txt``, all 66 cover
+  points hit) and runs in ``.ci/run`` after the tests.
+  ``taskset -c 0,1 make coverage JOBS=2`` took 52 minutes on a shared,
+  heavily loaded machine (35 minutes of user CPU), and about 27 minutes on a
+  quieter one before. Three quarters of it is building the Verilator
+  testbenches. With the proofs and the mutants, ``.ci/run`` is therefore
+  expected to exceed its aim of half an hour on two cores. It was not run
+  here. See ``dv/coverage/README.rst``.
 
 Not built yet
 -------------
 
 * ``make pnr`` (the layout at 512 aggregates and 2,048 flows, equivalence of
   the routed netlist, the gate-level test from X) has no target.
-* ``make coverage`` fails and is not in ``.ci/run``. Lines and branches are
-  at 100.0 % and 99.8 % after the exclusions in ``dv/coverage/exclusions.txt``,
-  but three cover points are never hit: credits held and returned during a
-  PARAM_LOAD quiesce (``param_load_traffic`` stops its sources before the
-  quiesce) and a control step that reaches r_max. The full run takes about
-  27 minutes on 2 cores, mostly building the testbenches.
 * ``make formal`` runs five SymbiYosys proofs at the formal size
   (``formal/README.rst`` gives engine, depth and result of each), but it is
   not in ``.ci/run`` yet. The forwarding proof covers the stage-4 fields of
