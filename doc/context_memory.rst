@@ -87,6 +87,12 @@ that follows every issued operation from issue to its last write-back, and
 they travel with the operation unchanged because there are no stalls after
 issue.
 
+For the first stage of cs_rxest the receiver flags are also given as one-hot
+picks, registered beside them: ``r_near_o`` is the lowest set flag, the
+nearest older operation of the row, and ``r_near_start_o`` the lowest set
+flag at *k* = 3 or more, where t_start is final (:doc:`receive_lane`). This
+keeps the priority and its fan-out off the elapsed times of that stage.
+
 History
 ~~~~~~~
 
@@ -219,6 +225,8 @@ Port                      Dir  Type                    Meaning
 ``r_rrow_o``              out  ``cs_rrow_t``           merged receiver row
 ``r_mem_o``               out  ``cs_r_mem_t``          memory flags
 ``r_match_o``             out  [R_FWD:1]               receiver-row match flags
+``r_near_o``              out  [R_FWD:1]               lowest set flag of ``r_match_o``
+``r_near_start_o``        out  [R_FWD:1]               lowest set flag at *k* >= 3
 ``r_wb_valid_i``          in   logic                   receiver write-back, stage ``R_WB``
 ``r_wb_ctx_i``            in   [CTX_W-1:0]             its context
 ``r_wb_row_i``            in   ``cs_rrow_t``           its row

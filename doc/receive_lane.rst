@@ -22,30 +22,33 @@ Ports
 ``R_WB`` is the write-back stage, 14. The views follow from it:
 ``R_FWD = R_WB - R_MERGE = 11`` and ``R_VIEW_HI = R_WB + R_FWD = 25``.
 
-==================  ===  ==================================  ======================================
-Port                Dir  Type                                Meaning
-==================  ===  ==================================  ======================================
-``clk_i``           in   logic                               clock
-``rst_ni``          in   logic                               asynchronous reset, active low
-``params_i``        in   ``cs_param_t``                      active parameter set
-``in_valid_i``      in   logic                               an operation is at stage 4
-``in_issue_i``      in   ``cs_r_issue_t``                    the operation
-``in_rrow_i``       in   ``cs_rrow_t``                       merged receiver row from cs_ctxmem
-``in_mem_i``        in   ``cs_r_mem_t``                      ECC findings of the read
-``in_match_i``      in   ``[R_FWD:1]``                       bit k: the operation k ahead has
-                                                             the same row
-``r_view_i``        in   ``cs_rrow_t [R_VIEW_HI:5]``         rows by position, history above 14
-``rx_view_o``       out  ``cs_rrow_t [R_WB:5]``              rows held by our stage registers
-``wb_valid_o``      out  logic                               write-back at stage 14
-``wb_ctx_o``        out  ``[CTX_W-1:0]``                     row written
-``wb_row_o``        out  ``cs_rrow_t``                       row written
-``fb_out_valid_o``  out  logic                               fb_out at stage 14
-``fb_out_o``        out  ``cs_fb_out_t``                     ctx, ece, cap8
-``done_valid_o``    out  logic                               ROP_OPEN, ROP_CLOSE or ROP_READ done
-``done_o``          out  ``cs_r_done_t``                     status and rx_ece
-``err_valid_o``     out  logic                               error record at stage 5
-``err_o``           out  ``cs_err_t``                        cause, source, ctx, t_ns
-==================  ===  ==================================  ======================================
+====================  ===  ==================================  ======================================
+Port                  Dir  Type                                Meaning
+====================  ===  ==================================  ======================================
+``clk_i``             in   logic                               clock
+``rst_ni``            in   logic                               asynchronous reset, active low
+``params_i``          in   ``cs_param_t``                      active parameter set
+``in_valid_i``        in   logic                               an operation is at stage 4
+``in_issue_i``        in   ``cs_r_issue_t``                    the operation
+``in_rrow_i``         in   ``cs_rrow_t``                       merged receiver row from cs_ctxmem
+``in_mem_i``          in   ``cs_r_mem_t``                      ECC findings of the read
+``in_match_i``        in   ``[R_FWD:1]``                       bit k: the operation k ahead has
+                                                               the same row
+``in_near_i``         in   ``[R_FWD:1]``                       lowest set bit of ``in_match_i``
+``in_near_start_i``   in   ``[R_FWD:1]``                       lowest set bit of ``in_match_i``
+                                                               at k >= 3
+``r_view_i``          in   ``cs_rrow_t [R_VIEW_HI:5]``         rows by position, history above 14
+``rx_view_o``         out  ``cs_rrow_t [R_WB:5]``              rows held by our stage registers
+``wb_valid_o``        out  logic                               write-back at stage 14
+``wb_ctx_o``          out  ``[CTX_W-1:0]``                     row written
+``wb_row_o``          out  ``cs_rrow_t``                       row written
+``fb_out_valid_o``    out  logic                               fb_out at stage 14
+``fb_out_o``          out  ``cs_fb_out_t``                     ctx, ece, cap8
+``done_valid_o``      out  logic                               ROP_OPEN, ROP_CLOSE or ROP_READ done
+``done_o``            out  ``cs_r_done_t``                     status and rx_ece
+``err_valid_o``       out  logic                               error record at stage 5
+``err_o``             out  ``cs_err_t``                        cause, source, ctx, t_ns
+====================  ===  ==================================  ======================================
 
 cs_rxest reads positions 5 to 14 from its own registers and only positions
 15 to 24 from ``r_view_i``. Every valid operation writes its row back, also
@@ -284,7 +287,9 @@ The window read
 The elapsed time of a close
   E is needed at stage 5 to start ``recip24(E)`` in time for fb_out, but
   t_start is final only past stage 6. Stage 4 therefore takes t_start from
-  positions 7 and up (distance 3 and more). At stage 6 the packet compares
+  positions 7 and up (distance 3 and more). cs_ctxmem makes this pick and
+  the nearest one for t_last before its output register (``in_near_start_i``
+  and ``in_near_i``), so stage 4 starts its elapsed times from one-hot picks. At stage 6 the packet compares
   that t_start with the one forwarded there. If they differ, a restart,
   close, seeding packet or ROP_OPEN lies at distance 1 or 2, and by the
   argument above the packet cannot close. The close condition is the stage-5 tests

@@ -47,6 +47,8 @@ module cs_ctxmem
     output cs_rrow_t                   r_rrow_o,
     output cs_r_mem_t                  r_mem_o,
     output logic        [     R_FWD:1] r_match_o,
+    output logic        [     R_FWD:1] r_near_o,
+    output logic        [     R_FWD:1] r_near_start_o,
     input  logic                       r_wb_valid_i,
     input  logic        [   CTX_W-1:0] r_wb_ctx_i,
     input  cs_rrow_t                   r_wb_row_i,
@@ -428,6 +430,18 @@ module cs_ctxmem
 
   assign recv_superseded = recv_hit || (|match_recv);
 
+  // The nearest older operation of the row, and the nearest whose t_start is
+  // final at R_EST (distance 3 and more, past the window home of cs_rxest),
+  // are picked here and registered. Picked behind the register, they put a
+  // priority and its fan-out in front of the 64-bit elapsed times of R_EST.
+  localparam logic [R_FWD:1] START_FINAL = ~R_FWD'(3);
+
+  logic [R_FWD:1] near_recv;
+  logic [R_FWD:1] near_start_recv;
+
+  assign near_recv = match_recv & (~match_recv + 1'b1);
+  assign near_start_recv = (match_recv & START_FINAL) & (~(match_recv & START_FINAL) + 1'b1);
+
   // Receiver row: the open bit survives in either copy, the estimator restarts
   assign recv_decoded = cs_rrow_t'(recv_ram_row);
   assign recv_reset = !recv_superseded && (|recv_dbe);
@@ -473,6 +487,16 @@ module cs_ctxmem
       r_valid_o <= r_valid_q[R_MERGE];
       r_mem_o   <= r_mem;
       r_match_o <= match_recv;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_near_o       <= '0;
+      r_near_start_o <= '0;
+    end else begin
+      r_near_o       <= near_recv;
+      r_near_start_o <= near_start_recv;
     end
   end
 

@@ -28,6 +28,8 @@ module cs_rxest
     input  cs_r_mem_t                         in_mem_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [            R_FWD:1] in_match_i,
+    input  logic        [            R_FWD:1] in_near_i,
+    input  logic        [            R_FWD:1] in_near_start_i,
     // Positions up to R_WB are our own stage registers, read directly.
     /* verilator lint_off UNUSEDSIGNAL */
     input  cs_rrow_t    [R_VIEW_HI:R_VIEW_LO] r_view_i,
@@ -209,10 +211,9 @@ module cs_rxest
     merged.win = clamp_window(in_rrow_i.win, params_i.w_min, params_i.w_max);
   end
 
-  assign time_row = select_row(merged, nearest(in_match_i), view[TIME_HOME+R_FWD:TIME_HOME+1]);
-  assign start_row = select_row(
-      merged, nearest(in_match_i & START_FINAL), view[TIME_HOME+R_FWD:TIME_HOME+1]
-  );
+  // cs_ctxmem picks the nearest older operations for this stage.
+  assign time_row = select_row(merged, in_near_i, view[TIME_HOME+R_FWD:TIME_HOME+1]);
+  assign start_row = select_row(merged, in_near_start_i, view[TIME_HOME+R_FWD:TIME_HOME+1]);
 
   assign is_packet = (in_issue_i.op == ROP_PKT);
   assign row_open = time_row.state.open;
@@ -617,6 +618,14 @@ module cs_rxest
   valid_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({valid_q, in_valid_i}))
   else $error("valid unknown");
+
+  near_picks_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> in_near_i == nearest(
+      in_match_i
+  ) && in_near_start_i == nearest(
+      in_match_i & START_FINAL
+  ))
+  else $error("nearest older operations differ from the match vector");
 
   reset_row_alone_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

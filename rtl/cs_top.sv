@@ -140,6 +140,8 @@ module cs_top
   cs_rrow_t                                   r_merge_rrow;
   cs_r_mem_t                                  r_merge_mem;
   logic              [             R_FWD:1]   r_match;
+  logic              [             R_FWD:1]   r_near;
+  logic              [             R_FWD:1]   r_near_start;
   cs_rrow_t          [             R_FWD:1]   r_hist;
   cs_rrow_t          [R_VIEW_HI:R_VIEW_LO]    r_view;
   cs_rrow_t          [      R_WB:R_VIEW_LO]   rx_view;
@@ -267,6 +269,8 @@ module cs_top
       .r_rrow_o         (r_merge_rrow),
       .r_mem_o          (r_merge_mem),
       .r_match_o        (r_match),
+      .r_near_o         (r_near),
+      .r_near_start_o   (r_near_start),
       .r_wb_valid_i     (r_wb_valid),
       .r_wb_ctx_i       (r_wb_ctx),
       .r_wb_row_i       (r_wb_row),
@@ -337,6 +341,8 @@ module cs_top
       .in_rrow_i     (r_merge_rrow),
       .in_mem_i      (r_merge_mem),
       .in_match_i    (r_match),
+      .in_near_i     (r_near),
+      .in_near_start_i(r_near_start),
       .r_view_i      (r_view),
       .rx_view_o     (rx_view),
       .wb_valid_o    (r_wb_valid),

@@ -106,6 +106,8 @@ module tb_cs_ctxmem;
   cs_rrow_t                      r_rrow;
   cs_r_mem_t                     r_mem;
   logic        [        R_FWD:1] r_match;
+  logic        [        R_FWD:1] r_near;
+  logic        [        R_FWD:1] r_near_start;
   logic                          wb_recv_valid;
   logic        [      CTX_W-1:0] wb_recv_ctx;
   cs_rrow_t                      wb_recv_row;
@@ -198,6 +200,8 @@ module tb_cs_ctxmem;
       .r_rrow_o         (r_rrow),
       .r_mem_o          (r_mem),
       .r_match_o        (r_match),
+      .r_near_o         (r_near),
+      .r_near_start_o   (r_near_start),
       .r_wb_valid_i     (wb_recv_valid),
       .r_wb_ctx_i       (wb_recv_ctx),
       .r_wb_row_i       (wb_recv_row),
@@ -229,6 +233,14 @@ module tb_cs_ctxmem;
     logic [1023:0] value;
     for (int i = 0; i < 32; i++) value[i*32+:32] = $urandom();
     return value;
+  endfunction
+
+  // One-hot of the lowest set bit, the nearest older operation
+  function automatic logic [R_FWD:1] nearest_match(logic [R_FWD:1] match);
+    for (int k = 1; k <= R_FWD; k++) begin
+      if (match[k]) return R_FWD'(1) << (k - 1);
+    end
+    return '0;
   endfunction
 
   function automatic int slot(int at);
@@ -529,6 +541,11 @@ module tb_cs_ctxmem;
         fail($sformatf("r_mem_o %b, expected %b", r_mem, r_expected.mem));
       if (r_match !== r_expected.match) begin
         fail($sformatf("r_match_o %b, expected %b", r_match, r_expected.match));
+      end
+      if (r_near !== nearest_match(r_expected.match)
+          || r_near_start !== nearest_match(r_expected.match & ~R_FWD'(3))) begin
+        fail($sformatf("r_near_o %b and r_near_start_o %b for matches %b", r_near, r_near_start,
+                       r_expected.match));
       end
       if (|r_expected.match) seen_match_recv++;
       if (r_expected.mem.recv_sbe) seen_recv_sbe++;

@@ -22,6 +22,8 @@ module tb_cs_rxest;
   cs_rrow_t                           in_rrow;
   cs_r_mem_t                          in_mem;
   logic        [            R_FWD:1] in_match;
+  logic        [            R_FWD:1] in_near;
+  logic        [            R_FWD:1] in_near_start;
   cs_rrow_t    [R_VIEW_HI:R_VIEW_LO] r_view;
   cs_rrow_t    [     R_WB:R_VIEW_LO] rx_view;
   logic                               wb_valid;
@@ -43,6 +45,8 @@ module tb_cs_rxest;
       .in_rrow_i     (in_rrow),
       .in_mem_i      (in_mem),
       .in_match_i    (in_match),
+      .in_near_i     (in_near),
+      .in_near_start_i(in_near_start),
       .r_view_i      (r_view),
       .rx_view_o     (rx_view),
       .wb_valid_o    (wb_valid),
@@ -55,6 +59,11 @@ module tb_cs_rxest;
       .err_valid_o   (err_valid),
       .err_o         (err)
   );
+
+  // cs_ctxmem picks the nearest older operation of the row, and the nearest
+  // at distance 3 and more.
+  assign in_near = in_match & (~in_match + 1'b1);
+  assign in_near_start = (in_match & ~R_FWD'(3)) & (~(in_match & ~R_FWD'(3)) + 1'b1);
 
   // ---------------------------------------------------------------------------
   // Front end: RAM, retired-row history and match flags
