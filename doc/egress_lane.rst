@@ -275,9 +275,10 @@ two-state runs from random state, in four-state runs from X, and in
 Verilator.
 
 Synthesis of the unit alone at the slow corner, with 0.5 ns of input and
-output delay, meets the 2.5 ns clock by the synthesis tool's layout estimate
-(12 ps to spare). Timed as written, before any net is buffered, the worst path
-between registers is the estimate filter of stage 7 (-60 ps), whose 40-bit
-sum the tool builds as a ripple chain, and the paths from the observation
-inputs into stage 0 miss by up to 127 ps. In the full design those inputs come
-from a register in cs_evq.
+output delay (``make synth-units SYNTH_UNITS=cs_egress``), meets the 2.5 ns
+clock both by the synthesis tool's layout estimate (17 ps to spare) and timed
+as written, before any net is buffered (38 ps, from the observation inputs to
+the window length). The worst path between registers is the forwarded window
+into the drained bytes of stage 0 (+63 ps). In ``make synth`` of the full
+design the worst path of the unit is the seed stage of its reciprocal
+(-75 ps), and the window of stage 0 misses by 22 ps.

@@ -17,14 +17,26 @@ Failing tests and missed targets
   (7.1 % apart without it). The standing queue meets its target (+7.2 % of
   q*). Measured by ``make test TEST=rtt_fair SEED=3``.
 * Timing at 400 MHz is not met on the netlist as written. ``make synth``
-  reports a worst slack of -306.2 ps and a total of -56.5 ns at the slow
-  corner, while its layout estimate gives +61.9 ps. Two rounds of RTL work
-  took the worst slack from -492 ps. The paths that remain are the egress
-  window fold behind the port read (stage 0 of cs_egress), the pacer's
-  stage-11 increment compare, the rate step's proportional product and final
-  sum, and two products in cs_rxest. A fix of the egress path needs the window
-  read a cycle earlier, in the acceptance cycle. The place-and-route flow
-  (``make pnr``) does not exist yet, so no routed figure is available.
+  reports a worst slack of -286.0 ps and a total of -58.9 ns at the slow
+  corner, while its layout estimate gives +57.3 ps. Three rounds of RTL work
+  took the worst slack from -492 ps. The worst path is now an input path:
+  send_req into the send queue of cs_evq through the first-hop mark compares
+  (260 endpoints). The rate step's proportional product and final sum, the
+  pacer's margin, the hold masks of cs_evq behind the rx_pkt and fb_in
+  checks, and the seed stage of cs_recip in the egress lane and in the mean of
+  cs_rxest (-75 and -67 ps) follow. The egress window fold and the products of
+  cs_rxest, which missed by up to 306 ps, now miss by at most 45 ps (the
+  mean's 16x8 products) or meet. The place-and-route flow (``make pnr``) does
+  not exist yet, so no routed figure is available.
+* The slack of ``make synth`` moves by up to about 150 ps from one RTL change
+  to the next, on paths that the change does not touch. Synthesis trades the
+  time that its layout estimate leaves for area, and the netlist as written
+  has its large fan-out nets unbuffered and slower adder chains than the
+  estimate assumes, so paths that the estimate puts near zero land anywhere
+  from met to about -250 ps. Four runs that differed only in the egress and
+  receive lanes gave worst slacks of -198, -309, -252 and -286 ps. A figure
+  of one run therefore says little about a path that meets or misses by less
+  than that.
 * Throughput in compressed time is below one event per cycle: 0.25 send_req
   and 0.14 rx_pkt per cycle when consecutive events of one context are a
   control interval (or ``w_min``) apart in t_ns, because of the issue hold.

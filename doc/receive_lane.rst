@@ -411,8 +411,12 @@ model and the last by the write-back assertion, because no reachable state
 shows a wrong zero flag of A at the ports.
 
 Synthesis of cs_rxest alone at the slow ASAP7 corner, with 500 ps of input
-and output delay, gives 28,478 cells and 5,161 registers, and the synthesis
-tool's layout estimate meets 2.5 ns with 16 ps to spare. Timed as written,
-with large fan-out nets still unbuffered, the worst path between registers
-misses by 48 ps (W into the clamp limits of stage 9), and the last stage of
-the resize, into the W home, misses by 10 ps.
+and output delay (``make synth-units SYNTH_UNITS=cs_rxest``), gives 29,457
+cells and 5,301 registers, and the synthesis tool's layout estimate meets
+2.5 ns with 35 ps to spare. Timed as written, with large fan-out nets still
+unbuffered, every path between registers meets (the last stage of the
+resize, into the W home, by 0.2 ps). Paths from the inputs miss by up to
+127 ps, from ``in_near_start_i`` to E at stage 4 and from the parameters to
+the resize. In ``make synth`` of the full design the worst paths of the unit
+are the seed stage of the wide reciprocal of the mean (-67 ps) and the mean's
+16x8 partial products (-45 ps).
