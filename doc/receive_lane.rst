@@ -164,9 +164,9 @@ Step   Operation                                                            Widt
 =====  ===================================================================  ==========
 
 ``As * M`` is built from four partial products (16x16, 16x8, 16x16 and
-16x8), and ``32 * A / E ~= As * M * 2^-42``. The two 16x16 products are
-registered in carry-save form, as a sum and a carry word for each byte of
-the mantissa, and the rounding stage adds all the words in one sum. The zero
+16x8), and ``32 * A / E ~= As * M * 2^-42``. All four are registered in
+carry-save form, as a sum and a carry word for each byte of the mantissa,
+and the rounding stage adds all the words in one sum. The zero
 test of step 4 is the exact condition for ``32 * A / E < 1/2``, and it
 decides the case both ways, so ``rx_ece = 0`` always agrees with the compare
 that the idle test of later packets uses. The saturation never binds,
@@ -225,7 +225,7 @@ Stage  Work
 9      clamp limits of the resize
 10     ``Pn * M``, its shift decoded into a one-hot byte and bit
 11     W home: ``Wt`` shifted in two levels, quarter step and clamp
-12     ``As * M`` partial products, the 16x16 ones in carry-save form
+12     ``As * M`` partial products, in carry-save form
 13     rx_ece home: sum and rounding of the mean
 14     write-back, fb_out and done
 =====  ===============================================================================

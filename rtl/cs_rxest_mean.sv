@@ -43,6 +43,9 @@ module cs_rxest_mean
   localparam int unsigned SCALE_STAGE = INTEG_DELAY;
   localparam int unsigned PRODUCT_STAGE = RECIP_LATENCY;
 
+  if (RECIP_W - HALF_W != 8) begin : g_digit_check
+    $error("cs_rxest_mean: the low mantissa part must be one byte");
+  end
   if (LATENCY != RECIP_LATENCY + 1) begin : g_latency_check
     $error("cs_rxest_mean: LATENCY must follow the reciprocal");
   end
@@ -134,18 +137,18 @@ module cs_rxest_mean
     return add3(a[0], a[1], d[1]);
   endfunction
 
-  // Partial products of the scaled A and the mantissa. The two 16x16 ones
-  // leave in carry-save form, one pair of words per mantissa byte, because
-  // a resolved 16x16 product misses the clock behind the reciprocal. The
-  // rounding stage adds all the words in one sum.
+  // Partial products of the scaled A and the mantissa. All four leave in
+  // carry-save form, one pair of words per mantissa byte, because a resolved
+  // product misses the clock behind the reciprocal. The rounding stage adds
+  // all the words in one sum.
   logic [HALF_W-1:0] scaled_high;
   logic [HALF_W-1:0] scaled_low;
   logic [HALF_W-1:0] mant_high;
   logic [LOW_W-1:0] mant_low;
   logic [3:0][DIGIT_PRODUCT_W-1:0] high_high_q;
   logic [3:0][DIGIT_PRODUCT_W-1:0] low_high_q;
-  logic [HALF_W+LOW_W-1:0] high_low_q;
-  logic [HALF_W+LOW_W-1:0] low_low_q;
+  logic [1:0][DIGIT_PRODUCT_W-1:0] high_low_q;
+  logic [1:0][DIGIT_PRODUCT_W-1:0] low_low_q;
   logic elapsed_zero_q;
 
   assign scaled_high = scaled_q[PRODUCT_STAGE][SCALED_W-1-:HALF_W];
@@ -162,8 +165,8 @@ module cs_rxest_mean
       carry_save(mant_high[HALF_W-1-:DIGIT_W], scaled_low),
       carry_save(mant_high[DIGIT_W-1:0], scaled_low)
     };
-    high_low_q <= scaled_high * mant_low;
-    low_low_q <= scaled_low * mant_low;
+    high_low_q <= carry_save(mant_low, scaled_high);
+    low_low_q <= carry_save(mant_low, scaled_low);
     elapsed_zero_q <= recip_zero;
   end
 
@@ -177,12 +180,14 @@ module cs_rxest_mean
       + (PRODUCT_W'(high_high_q[1]) << (HALF_W + LOW_W))
       + (PRODUCT_W'(high_high_q[2]) << (HALF_W + LOW_W + DIGIT_W))
       + (PRODUCT_W'(high_high_q[3]) << (HALF_W + LOW_W + DIGIT_W))
-      + (PRODUCT_W'(high_low_q) << HALF_W)
+      + (PRODUCT_W'(high_low_q[0]) << HALF_W)
+      + (PRODUCT_W'(high_low_q[1]) << HALF_W)
       + (PRODUCT_W'(low_high_q[0]) << LOW_W)
       + (PRODUCT_W'(low_high_q[1]) << LOW_W)
       + (PRODUCT_W'(low_high_q[2]) << (LOW_W + DIGIT_W))
       + (PRODUCT_W'(low_high_q[3]) << (LOW_W + DIGIT_W))
-      + PRODUCT_W'(low_low_q);
+      + PRODUCT_W'(low_low_q[0])
+      + PRODUCT_W'(low_low_q[1]);
   assign rounded = QUOTIENT_W'(({1'b0, product} + HALF_LSB) >> PRODUCT_POINT);
 
   always_comb begin
@@ -210,11 +215,13 @@ module cs_rxest_mean
   logic [HALF_W-1:0] scaled_high_q;
   logic [HALF_W-1:0] scaled_low_q;
   logic [HALF_W-1:0] mant_high_q;
+  logic [ LOW_W-1:0] mant_low_q;
 
   always_ff @(posedge clk_i) begin
     scaled_high_q <= scaled_high;
     scaled_low_q  <= scaled_low;
     mant_high_q   <= mant_high;
+    mant_low_q    <= mant_low;
   end
 
   function automatic logic [2*HALF_W:0] total(logic [3:0][DIGIT_PRODUCT_W-1:0] words);
@@ -224,12 +231,15 @@ module cs_rxest_mean
 
   partial_products_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {scaled_high_q, scaled_low_q, mant_high_q}
+      {scaled_high_q, scaled_low_q, mant_high_q, mant_low_q}
   ) |-> total(
       high_high_q
   ) == (2 * HALF_W + 1)'(scaled_high_q * mant_high_q) && total(
       low_high_q
-  ) == (2 * HALF_W + 1)'(scaled_low_q * mant_high_q))
+  ) == (2 * HALF_W + 1)'(scaled_low_q * mant_high_q) && (2 * HALF_W + 1)'(high_low_q[0]) +
+      (2 * HALF_W + 1)'(high_low_q[1]) == (2 * HALF_W + 1)'(scaled_high_q * mant_low_q) &&
+      (2 * HALF_W + 1)'(low_low_q[0]) + (2 * HALF_W + 1)'(low_low_q[1]) ==
+      (2 * HALF_W + 1)'(scaled_low_q * mant_low_q))
   else $error("carry-save partial products differ from the products");
 
   recip_timing_a :
