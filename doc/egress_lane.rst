@@ -280,5 +280,7 @@ clock both by the synthesis tool's layout estimate (17 ps to spare) and timed
 as written, before any net is buffered (38 ps, from the observation inputs to
 the window length). The worst path between registers is the forwarded window
 into the drained bytes of stage 0 (+63 ps). In ``make synth`` of the full
-design the worst path of the unit is the seed stage of its reciprocal
-(-75 ps), and the window of stage 0 misses by 22 ps.
+design the worst path of the unit is the stale test of stage 0, which misses
+by 20 to 166 ps from run to run. Synthesis shares one compare for the two
+windows that stage 1 can leave and puts it behind the stage-1 decision and
+its fan-out (:doc:`known_issues`).

@@ -17,26 +17,31 @@ Failing tests and missed targets
   (7.1 % apart without it). The standing queue meets its target (+7.2 % of
   q*). Measured by ``make test TEST=rtt_fair SEED=3``.
 * Timing at 400 MHz is not met on the netlist as written. ``make synth``
-  reports a worst slack of -286.0 ps and a total of -58.9 ns at the slow
-  corner, while its layout estimate gives +57.3 ps. Three rounds of RTL work
-  took the worst slack from -492 ps. The worst path is now an input path:
+  reports a worst slack of -219.7 ps and a total of -58.9 ns at the slow
+  corner, while its layout estimate gives +15.0 ps. Three rounds of RTL work
+  took the worst slack from -492 ps. The worst paths are the pacer's margin,
   send_req into the send queue of cs_evq through the first-hop mark compares
-  (260 endpoints). The rate step's proportional product and final sum, the
-  pacer's margin, the hold masks of cs_evq behind the rx_pkt and fb_in
-  checks, and the seed stage of cs_recip in the egress lane and in the mean of
-  cs_rxest (-75 and -67 ps) follow. The egress window fold and the products of
-  cs_rxest, which missed by up to 306 ps, now miss by at most 45 ps (the
-  mean's 16x8 products) or meet. The place-and-route flow (``make pnr``) does
-  not exist yet, so no routed figure is available.
+  (an input path with 260 endpoints), the stale test of the egress window
+  (-166 ps), the rate step's proportional product and final sum, the
+  resize of cs_rxest (-128 ps) and the order counts of cs_evq behind the
+  rx_pkt and fb_in checks. The egress window, whose fold behind the port read
+  missed by 306 ps, is now read in the acceptance cycle, and the products of
+  cs_rxest meet. The stale test stays because synthesis shares one compare
+  for the two windows that stage 1 can leave and puts it behind the stage-1
+  decision and its fan-out of over a hundred loads. Registering all three
+  results and picking in stage 1 stopped the sharing, but in that run the
+  longer decision moved the miss to the window length. The
+  place-and-route flow (``make pnr``) does not exist yet, so no routed figure
+  is available.
 * The slack of ``make synth`` moves by up to about 150 ps from one RTL change
   to the next, on paths that the change does not touch. Synthesis trades the
   time that its layout estimate leaves for area, and the netlist as written
   has its large fan-out nets unbuffered and slower adder chains than the
   estimate assumes, so paths that the estimate puts near zero land anywhere
-  from met to about -250 ps. Four runs that differed only in the egress and
-  receive lanes gave worst slacks of -198, -309, -252 and -286 ps. A figure
-  of one run therefore says little about a path that meets or misses by less
-  than that.
+  from met to about -250 ps. Six runs that differed only in the egress and
+  receive lanes gave worst slacks of -355, -198, -309, -252, -286 and
+  -220 ps. A figure of one run therefore says little about a path that meets
+  or misses by less than that.
 * Throughput in compressed time is below one event per cycle: 0.25 send_req
   and 0.14 rx_pkt per cycle when consecutive events of one context are a
   control interval (or ``w_min``) apart in t_ns, because of the issue hold.

@@ -411,12 +411,12 @@ model and the last by the write-back assertion, because no reachable state
 shows a wrong zero flag of A at the ports.
 
 Synthesis of cs_rxest alone at the slow ASAP7 corner, with 500 ps of input
-and output delay (``make synth-units SYNTH_UNITS=cs_rxest``), gives 29,457
-cells and 5,301 registers, and the synthesis tool's layout estimate meets
-2.5 ns with 35 ps to spare. Timed as written, with large fan-out nets still
-unbuffered, every path between registers meets (the last stage of the
-resize, into the W home, by 0.2 ps). Paths from the inputs miss by up to
-127 ps, from ``in_near_start_i`` to E at stage 4 and from the parameters to
-the resize. In ``make synth`` of the full design the worst paths of the unit
-are the seed stage of the wide reciprocal of the mean (-67 ps) and the mean's
-16x8 partial products (-45 ps).
+and output delay (``make synth-units SYNTH_UNITS=cs_rxest``), gives 29,545
+cells and 5,340 registers, and the synthesis tool's layout estimate meets
+2.5 ns with 41 ps to spare. Timed as written, with large fan-out nets still
+unbuffered, the worst paths between registers miss by 39 ps, into the
+normalized operands of the two reciprocals. Paths from the inputs miss by up
+to 147 ps, from ``in_near_i`` and ``in_near_start_i`` to dt and E at stage 4
+and from the parameters to the resize. In ``make synth`` of the full design
+the mean and the dwell product meet, and the worst paths of the unit are in
+the resize, into the W home (-128 ps) and into its clamp limits (-93 ps).
