@@ -30,7 +30,9 @@ Failing tests and missed targets
   for the two windows that stage 1 can leave and puts it behind the stage-1
   decision and its fan-out of over a hundred loads. Registering all three
   results and picking in stage 1 stopped the sharing, but in that run the
-  longer decision moved the miss to the window length. The
+  longer decision moved the miss to the window length, and gating the kept
+  window's compare with the decision (exact because times never decrease)
+  left the test at -192 ps behind the fan-out of ``est_stale``. The
   place-and-route flow (``make pnr``) does not exist yet, so no routed figure
   is available.
 * The slack of ``make synth`` moves by up to about 150 ps from one RTL change
@@ -38,9 +40,9 @@ Failing tests and missed targets
   time that its layout estimate leaves for area, and the netlist as written
   has its large fan-out nets unbuffered and slower adder chains than the
   estimate assumes, so paths that the estimate puts near zero land anywhere
-  from met to about -250 ps. Six runs that differed only in the egress and
-  receive lanes gave worst slacks of -355, -198, -309, -252, -286 and
-  -220 ps. A figure of one run therefore says little about a path that meets
+  from met to about -250 ps. Seven runs that differed only in the egress and
+  receive lanes gave worst slacks of -355, -198, -309, -252, -286, -220 and
+  -343 ps. A figure of one run therefore says little about a path that meets
   or misses by less than that.
 * Throughput in compressed time is below one event per cycle: 0.25 send_req
   and 0.14 rx_pkt per cycle when consecutive events of one context are a
