@@ -78,8 +78,19 @@ Deviations and limits of the design
   Writing the default back would make r_min a loop result (see
   :doc:`specification`, "Capacity staleness").
 * All terms of one control step are evaluated on the rate entering the step.
-  Section 5 of "Congestion avoidance" applies the additive term before the
-  probe, which differs in the second order only.
+  Section 5 of "Congestion avoidance" applies the additive term, then the
+  probe, then the cut on the grown rate, which differs by the product of two
+  per-step fractions (at most 1/320 of the rate with the default set). To
+  follow that order exactly the loop would need ``r_in * p * c`` as well,
+  whose factor ``p * c`` is known only at the end of stage 7, so it costs a
+  multiply stage inside the loop and a longer issue hold. We have not done
+  it. A trial of the loop model in the document's order gives 24.2 % apart on
+  the ``rtt_fair`` set-up against 23.7 % in ours, so the order is not what
+  misses that target.
+* A step after a gap longer than idle_cap restarts the damping bucket
+  without a pull. The document does not say what a bucket does across an
+  idle gap. A pull there would draw the rate a quarter of the way back to its
+  value at the last restart, before the gap.
 * V and the finish tags compare modulo 2^64 in 56.8 bytes. A flow idle for more
   than 2^55 bytes of its aggregate's service (three days at 2^37 B/s) reads as
   ahead of V.
