@@ -218,12 +218,16 @@ Pipeline
 --------
 
 The proportional cut needs two products in a row after dt is known (seconds,
-then times the mark), so cp_k is ready only at the end of stage 6. We
-therefore multiply r_in by p and by ``cp_k + cd_k`` in stage 7 without
-propagating a carry. Each product is a set of partial-product rows, one per
-bit of the short operand, and levels of 3:2 compressors reduce the rows to a
-sum row and a carry row (a pair). The rows of cp_k and of cd_k go into one
-reduction, so each congestion level needs one pair. Stage 8 adds ``r_in << 24``, the
+then times the mark). Stage 5 leaves secs(dt) as a pair with the carry out of
+its 28 fraction bits, stage 6 multiplies the mark by both whole parts and
+that carry (33 rows), leaves the product as a pair again and resolves only
+the carry out of its 23 fraction bits. We then multiply r_in by
+p and by ``cp_k + cd_k`` in stage 7 without propagating a carry. Each product
+is a set of partial-product rows, one per bit of the short operand, and
+levels of 3:2 compressors reduce the rows to a sum row and a carry row (a
+pair). For each congestion level one reduction takes the rows of both whole
+parts of the cp_k pair, one row for its carry in and the rows of cd_k, 70
+rows in all, so each level needs one pair. Stage 8 adds ``r_in << 24``, the
 growth pair, the add row and the complement of the cut pair once, and the
 floors are taken only at the end, so the result is the exact
 ``(r_in * mult_k) >> 24``. The staleness products need r_in too. Stage 6
@@ -238,8 +242,11 @@ two rows of a pair fit in the width of the product.
 The mark enters the proportional product aligned to M, as
 ``mark_k << (15 - m_shift)``, which is at most 2^15. The product with
 secs(dt) then has its binary point at bit 23 for every M, so cp_k is
-``min(product >> 23, 2^23)`` with no shifter behind the multiply, and the
-result equals the formula above.
+``min(product >> 23, 2^23)`` with no shifter behind the multiply. The clamp
+itself is never built: when ``product >> 23`` reaches 2^23 the level's cut
+is a halving anyway, so stage 7 tests the unclamped sum against 2^23, and
+below that both whole parts of the pair are under 2^23 and their low 23 bits
+feed the rows. The result equals the formula above.
 
 =====  ====================================================================
 Stage  Work
@@ -248,32 +255,40 @@ Stage  Work
        r_min. Step decision and the idle test as one compare each against
        ``t - ctrl_interval`` and ``t - idle_cap - 1``, formed beside the
        forwarding mux. dt and dt_send.
-5      secs(dt) and secs(dtc) as constant products of dt, with the clips
-       selected after the products, dtc times inv as a pair, the three
-       ages and their clip, marks aligned to M, ``t - bucket``.
-6      Loop entry: r_in, m_prev, r_bkt, t_bkt. p from its pair, cp_k
-       (16x44 product and clamp), cd_k, r_int times each age and
-       a and a_def times secs(dtc) as pairs, the bucket test, the age
-       floors.
+5      secs(dt) as a pair and secs(dtc) as constant products of dt, with
+       the clips selected after the products, dtc times inv as a pair, the
+       three ages and their clip, marks aligned to M, ``t - bucket``.
+6      Loop entry: r_in, m_prev, r_bkt, t_bkt. p from its pair, the mark
+       times secs(dt) as a pair (33 rows) with the carry out of its
+       fraction, cd_k, r_int times each age and a and a_def times
+       secs(dtc) as pairs, the bucket test, the age floors.
 7      Staleness (the compare folded into the sum of each pair), selection,
        both adds. r_in times p and times ``cp_k + cd_k`` as pairs, the
-       tests ``cd_k + cp_k >= 2^23``, and the cut pair of the chosen level.
+       tests ``cd_k + cp_k >= 2^23`` on the unclamped cp_k, and the cut pair
+       of the chosen level.
 8      r1: one sum of ``r_in << 24``, the growth pair and ``add << 24``
        (the add of the capacity choice), less the cut pair (added as
-       ``~sum + ~carry + 2``).
+       ``~sum + ~carry + 2``). ``r_bkt - 4 * lo`` for both floors, picked
+       by the capacity choice, and ``r_bkt - 4 * hi - 4`` for the clamp of
+       stage 9.
 9      Washout and clamp. ``3 * r1 + r_bkt`` is compared with ``4 * lo`` and
-       ``4 * hi + 4`` beside the adder, so the clamp does not wait for the
-       washout. Bucket restart. Loop exit for operations that run no step.
+       ``4 * hi + 4`` beside the adder, as ``3 * r1`` plus the two
+       differences of stage 8, so the clamp does not wait for the washout.
+       Bucket restart. Loop exit for operations that run no step.
 =====  ====================================================================
 
 The loop and its neighbours are exact because the issue hold of the
 specification keeps every older step of the same row at least four positions
-ahead. Synthesis of the unit alone at the slow corner gives about 84,000
-cells, 11,300 of them flops, and the synthesis tool's layout estimate meets
-the 2.5 ns clock with 47 ps to spare. Timed as written, with large fan-out
-nets still unbuffered, the worst path between registers misses by 82 ps. It
-is the proportional product of stage 6 (the aligned mark times secs(dt),
-and its clamp).
+ahead.
+
+The sums of stages 8 and 9 that feed the clamp (``3 * r1 + r_bkt``, the two
+compares and the two differences) are written as carry-select adders of
+17-bit blocks behind one row of 3:2 compressors, because synthesis otherwise
+built them as carry chains through all 67 bits. Synthesis of the unit alone
+at the slow corner (``make synth-units SYNTH_UNITS=cs_rate``) gives 97,361
+cells, 11,543 of them flops, and the worst path between registers meets the
+2.5 ns clock with 9.5 ps to spare (stage 8, the defaults flag into r1). The
+whole block's figures are in :doc:`known_issues`.
 
 Forwarding
 ----------

@@ -34,7 +34,7 @@ module fv_rate_bounds
   logic                                         cut_slow_start;
   logic     [                  1:0]             cut_use;
   logic     [                  1:0]             cut_half;
-  logic     [                  1:0][      23:0] cut_prop;
+  logic     [                  1:0][      37:0] cut_prop;
   logic     [                  1:0][      23:0] cut_deriv;
   logic     [           RATE_W-1:0]             cut_r_in;
   logic     [                 89:0]             cut_sum;
@@ -123,7 +123,7 @@ module fv_rate_bounds
   assign floor_high = RATE_W'(params_i.r_min_ceil) << RATE_FRAC_W;
   assign ceiling    = RATE_W'(params_i.r_max) << RATE_FRAC_W;
 
-  localparam logic [24:0] HALF = 25'd1 << 23;
+  localparam logic [38:0] HALF = 39'd1 << 23;
 
   always_comb begin
     if (rst_ni && in_valid_i) begin
@@ -153,11 +153,11 @@ module fv_rate_bounds
         if (cut_slow_start || cut_use == '0) assert (cut_sum == '0 && cut_carry == '0);
         for (int level = 0; level < 2; level++) begin
           if (!cut_slow_start && cut_use[level]) begin
-            assert (cut_half[level] == (25'(cut_prop[level]) + 25'(cut_deriv[level]) >= HALF));
+            assert (cut_half[level] == (39'(cut_prop[level]) + 39'(cut_deriv[level]) >= HALF));
             if (cut_half[level]) begin
               assert (cut_sum == 90'(cut_r_in) << 23 && cut_carry == '0);
             end else begin
-              assert (25'(cut_prop[level]) + 25'(cut_deriv[level]) < HALF);
+              assert (39'(cut_prop[level]) + 39'(cut_deriv[level]) < HALF);
             end
           end
         end

@@ -35,7 +35,7 @@ module fv_rate_dut
     output logic                    cut_slow_start_o,
     output logic [       1:0]       cut_use_o,
     output logic [       1:0]       cut_half_o,
-    output logic [       1:0][23:0] cut_prop_o,
+    output logic [       1:0][37:0] cut_prop_o,
     output logic [       1:0][23:0] cut_deriv_o,
     output logic [RATE_W-1:0]       cut_r_in_o,
     output logic [      89:0]       cut_sum_o,
@@ -85,7 +85,7 @@ module fv_rate_dut
   assign cut_slow_start_o = u_rate.u_step.s7_slow_start;
   assign cut_use_o = {u_rate.u_step.use_loc, u_rate.u_step.use_ece};
   assign cut_half_o = {u_rate.u_step.loc_half, u_rate.u_step.ece_half};
-  assign cut_prop_o = {u_rate.u_step.s7_prop_loc, u_rate.u_step.s7_prop_ece};
+  assign cut_prop_o = {u_rate.u_step.prop_loc, u_rate.u_step.prop_ece};
   assign cut_deriv_o = {u_rate.u_step.s7_deriv_loc, u_rate.u_step.s7_deriv_ece};
   assign cut_r_in_o = u_rate.u_step.s7_r_in;
   assign cut_sum_o = u_rate.u_step.cut.sum_row;

@@ -61,6 +61,9 @@ module cs_rate_step
   localparam int unsigned FULL_W = 16;  // M = 2^m_shift
   localparam int unsigned PROP_W = FULL_W + SECS_W;
   localparam int unsigned PROP_POINT = PROP_SHIFT + FULL_W - 1;  // with M aligned to 2^15
+  localparam int unsigned PROP_HIGH_W = PROP_W - PROP_POINT;
+  localparam int unsigned PROP_ROW_W = CUT_W - 1;  // prop rows below a halving
+  localparam int unsigned CUT_ROWS = 2 * PROP_ROW_W + 1 + DERIV_W;
   localparam int unsigned RATE_INT_SHIFT = RATE_FRAC_W;
   localparam int unsigned STALE_W = RATE_INT_W + AGE_W;
   localparam int unsigned CAP_STALE_SHIFT = 4;  // capacity horizon is 16 feedback horizons
@@ -69,12 +72,15 @@ module cs_rate_step
   localparam int unsigned PRODUCT_W = 88;
   localparam int unsigned WIDE_W = 64;  // r1 and r2 before the clamp
   localparam int unsigned WASH_W = WIDE_W + 3;
+  localparam int unsigned BLOCK_W = 17;
+  localparam int unsigned BLOCKS = (WASH_W + BLOCK_W - 1) / BLOCK_W;
+  localparam int unsigned PAD_W = BLOCKS * BLOCK_W;
   localparam int unsigned SHIFT_W = 5;
 
   // Carry-save products
   localparam int unsigned SAVE_W = 90;
-  localparam int unsigned SAVE_ROWS = 48;
-  localparam int unsigned SAVE_LEVELS = 9;  // 3:2 levels that take 48 rows to 2
+  localparam int unsigned SAVE_ROWS = 72;
+  localparam int unsigned SAVE_LEVELS = 10;  // 3:2 levels that take 72 rows to 2
   localparam int unsigned GROWTH_FULL_W = IDLE_W + INV_W;
   localparam int unsigned SLOPE_FULL_W = RATE_W + SECS_IDLE_W;
   localparam int unsigned DEFAULT_FULL_W = RATE_INT_W + SECS_IDLE_W;
@@ -158,7 +164,8 @@ module cs_rate_step
   logic  [      ECE_W-1:0] m_ece;
   logic  [      ECE_W-1:0] m_loc;
   logic  [     FULL_W-1:0] align_shift;
-  logic  [     SECS_W-1:0] secs_short;
+  save_t                   secs_save;
+  logic  [   SECS_SHIFT:0] secs_low;
   logic  [SECS_IDLE_W-1:0] secs_capped;
   logic  [SECS_IDLE_W-1:0] secs_idle;
   save_t                   growth_save;
@@ -173,7 +180,13 @@ module cs_rate_step
   endfunction
 
   // The clips select after the constant products, which then start at dt.
-  assign secs_short = SECS_W'((72'(dt_i[AGE_W-1:0]) * 72'(NS_TO_SECS)) >> SECS_SHIFT);
+  // secs(dt) stays a pair with the carry out of its 28 fraction bits, and
+  // stage 6 takes both whole parts into the mark product.
+  assign secs_save = carry_save(
+      product_rows(SAVE_W'(dt_i[AGE_W-1:0]), SAVE_ROWS'(NS_TO_SECS), INV_NS_W), INV_NS_W
+  );
+  assign secs_low = (SECS_SHIFT + 1)'(secs_save.sum_row[SECS_SHIFT-1:0])
+      + (SECS_SHIFT + 1)'(secs_save.carry_row[SECS_SHIFT-1:0]);
   assign secs_capped = SECS_IDLE_W'((64'(dt_i[IDLE_W-1:0]) * 64'(NS_TO_SECS)) >> SECS_SHIFT);
   assign secs_idle = SECS_IDLE_W'((64'(params_i.idle_cap) * 64'(NS_TO_SECS)) >> SECS_SHIFT);
 
@@ -189,7 +202,9 @@ module cs_rate_step
   );
 
   logic                     s6_valid;
-  logic [       SECS_W-1:0] s6_secs_dt;
+  logic [       SECS_W-1:0] s6_secs_sum;
+  logic [       SECS_W-1:0] s6_secs_carry;
+  logic                     s6_secs_in;
   logic [  SECS_IDLE_W-1:0] s6_secs_dtc;
   logic [GROWTH_FULL_W-1:0] s6_growth_sum;
   logic [GROWTH_FULL_W-1:0] s6_growth_carry;
@@ -217,7 +232,15 @@ module cs_rate_step
 
   always_ff @(posedge clk_i) begin
     if (step_i) begin
-      s6_secs_dt <= (dt_i[T_W-1:AGE_W] != '0) ? SECS_MAX : secs_short;
+      if (dt_i[T_W-1:AGE_W] != '0) begin
+        s6_secs_sum <= SECS_MAX;
+        s6_secs_carry <= '0;
+        s6_secs_in <= 1'b0;
+      end else begin
+        s6_secs_sum <= secs_save.sum_row[SECS_SHIFT+:SECS_W];
+        s6_secs_carry <= secs_save.carry_row[SECS_SHIFT+:SECS_W];
+        s6_secs_in <= secs_low[SECS_SHIFT];
+      end
       s6_secs_dtc <= idle_i ? secs_idle : secs_capped;
       s6_growth_sum <= growth_save.sum_row[GROWTH_FULL_W-1:0];
       s6_growth_carry <= growth_save.carry_row[GROWTH_FULL_W-1:0];
@@ -247,13 +270,14 @@ module cs_rate_step
   /* verilator lint_on UNUSEDSIGNAL */
   logic [GROWTH_FULL_W-GROWTH_SHIFT-1:0] growth_scaled;
   logic [GROWTH_W-1:0] growth;
-  // The bits below the binary point are dropped.
+  // The pairs fit in the product's width, and only the carry out of the
+  // fraction is kept.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [PROP_W-1:0] prop_ece_full;
-  logic [PROP_W-1:0] prop_loc_full;
+  save_t prop_ece_save;
+  save_t prop_loc_save;
+  logic [PROP_POINT:0] prop_ece_low;
+  logic [PROP_POINT:0] prop_loc_low;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [CUT_W-1:0] prop_ece;
-  logic [CUT_W-1:0] prop_loc;
   logic [SHIFT_W-1:0] deriv_shift;
   logic [ECE_W-1:0] rise_ece;
   logic [ECE_W-1:0] rise_loc;
@@ -274,15 +298,25 @@ module cs_rate_step
     return (FULL_W'(up) > full) ? ECE_W'(full) : up;
   endfunction
 
-  // Proportional cut, clamped to a halving
-  function automatic logic [CUT_W-1:0] clamp_half(logic [PROP_W-PROP_POINT-1:0] cut);
-    return (cut > (PROP_W - PROP_POINT)'(HALF)) ? HALF : cut[CUT_W-1:0];
-  endfunction
-
   // rise <= M, so the derivative cut rise << (22 - m_shift) is at most 2^22
   function automatic logic [CUT_W-1:0] deriv(logic [ECE_W-1:0] rise_value,
                                              logic [SHIFT_W-1:0] shift);
     return CUT_W'((DERIV_W + FULL_W)'(rise_value) << shift);
+  endfunction
+
+  // Aligned mark times secs(dt), from both rows of the secs pair and its
+  // carry in, 33 rows
+  function automatic save_t mark_save(logic [FULL_W-1:0] mark, logic [SECS_W-1:0] secs_sum,
+                                      logic [SECS_W-1:0] secs_carry, logic secs_in);
+    save_row_t [SAVE_ROWS-1:0] rows;
+    save_row_t [SAVE_ROWS-1:0] carry_rows;
+    rows = product_rows(SAVE_W'(secs_sum), SAVE_ROWS'(mark), FULL_W);
+    carry_rows = product_rows(SAVE_W'(secs_carry), SAVE_ROWS'(mark), FULL_W);
+    for (int unsigned row = 0; row < FULL_W; row++) begin
+      rows[FULL_W+row] = carry_rows[row];
+    end
+    rows[2*FULL_W] = SAVE_W'(mark) & {SAVE_W{secs_in}};
+    return carry_save(rows, 2 * FULL_W + 1);
   endfunction
 
   // Rate times age, for the staleness tests
@@ -295,10 +329,15 @@ module cs_rate_step
   assign growth = (growth_scaled[GROWTH_FULL_W-GROWTH_SHIFT-1:GROWTH_W] != '0) ? '1
       : growth_scaled[GROWTH_W-1:0];
 
-  assign prop_ece_full = PROP_W'(s6_mark_ece) * PROP_W'(s6_secs_dt);
-  assign prop_loc_full = PROP_W'(s6_mark_loc) * PROP_W'(s6_secs_dt);
-  assign prop_ece = clamp_half(prop_ece_full[PROP_W-1:PROP_POINT]);
-  assign prop_loc = clamp_half(prop_loc_full[PROP_W-1:PROP_POINT]);
+  // The proportional product stays a pair. Only the carry out of its
+  // fraction is resolved here, so stage 7 adds the two whole parts and this
+  // bit to get exactly product >> 23.
+  assign prop_ece_save = mark_save(s6_mark_ece, s6_secs_sum, s6_secs_carry, s6_secs_in);
+  assign prop_loc_save = mark_save(s6_mark_loc, s6_secs_sum, s6_secs_carry, s6_secs_in);
+  assign prop_ece_low = (PROP_POINT + 1)'(prop_ece_save.sum_row[PROP_POINT-1:0])
+      + (PROP_POINT + 1)'(prop_ece_save.carry_row[PROP_POINT-1:0]);
+  assign prop_loc_low = (PROP_POINT + 1)'(prop_loc_save.sum_row[PROP_POINT-1:0])
+      + (PROP_POINT + 1)'(prop_loc_save.carry_row[PROP_POINT-1:0]);
 
   assign deriv_shift = SHIFT_W'(DERIV_SHIFT) - SHIFT_W'(params_i.m_shift);
   assign rise_ece = rise(s6_m_ece, m_prev_i, full_scale);
@@ -341,8 +380,12 @@ module cs_rate_step
   logic [DEFAULT_FULL_W-1:0] s7_default_sum;
   logic [DEFAULT_FULL_W-1:0] s7_default_carry;
   logic [      GROWTH_W-1:0] s7_growth;
-  logic [         CUT_W-1:0] s7_prop_ece;
-  logic [         CUT_W-1:0] s7_prop_loc;
+  logic [   PROP_HIGH_W-1:0] s7_prop_ece_sum;
+  logic [   PROP_HIGH_W-1:0] s7_prop_ece_carry;
+  logic                      s7_prop_ece_in;
+  logic [   PROP_HIGH_W-1:0] s7_prop_loc_sum;
+  logic [   PROP_HIGH_W-1:0] s7_prop_loc_carry;
+  logic                      s7_prop_loc_in;
   logic [         CUT_W-1:0] s7_deriv_ece;
   logic [         CUT_W-1:0] s7_deriv_loc;
   logic [         ECE_W-1:0] s7_m_ece;
@@ -381,8 +424,12 @@ module cs_rate_step
       s7_default_sum <= default_save.sum_row[DEFAULT_FULL_W-1:0];
       s7_default_carry <= default_save.carry_row[DEFAULT_FULL_W-1:0];
       s7_growth <= growth;
-      s7_prop_ece <= prop_ece;
-      s7_prop_loc <= prop_loc;
+      s7_prop_ece_sum <= prop_ece_save.sum_row[PROP_W-1:PROP_POINT];
+      s7_prop_ece_carry <= prop_ece_save.carry_row[PROP_W-1:PROP_POINT];
+      s7_prop_ece_in <= prop_ece_low[PROP_POINT];
+      s7_prop_loc_sum <= prop_loc_save.sum_row[PROP_W-1:PROP_POINT];
+      s7_prop_loc_carry <= prop_loc_save.carry_row[PROP_W-1:PROP_POINT];
+      s7_prop_loc_in <= prop_loc_low[PROP_POINT];
       s7_deriv_ece <= deriv(rise_ece, deriv_shift);
       s7_deriv_loc <= deriv(rise_loc, deriv_shift);
       s7_m_ece <= s6_m_ece;
@@ -410,17 +457,27 @@ module cs_rate_step
     return test[STALE_W];
   endfunction
 
-  // Rate times the whole cut of one level, proportional and derivative
-  function automatic save_t cut_save(logic [RATE_W-1:0] rate, logic [CUT_W-1:0] prop,
+  // Rate times the whole cut of one level, the proportional pair, its carry
+  // in and the derivative. Below a halving each part of the pair is under
+  // 2^23, so its low 23 bits are the whole part. At a halving the rows are
+  // wrong and unused.
+  function automatic save_t cut_save(logic [RATE_W-1:0] rate, logic [PROP_ROW_W-1:0] prop_sum,
+                                     logic [PROP_ROW_W-1:0] prop_carry, logic prop_in,
                                      logic [CUT_W-1:0] deriv_value);
     save_row_t [SAVE_ROWS-1:0] rows;
+    save_row_t [SAVE_ROWS-1:0] carry_rows;
     save_row_t [SAVE_ROWS-1:0] deriv_rows;
-    rows = product_rows(SAVE_W'(rate), SAVE_ROWS'(prop), CUT_W);
+    rows = product_rows(SAVE_W'(rate), SAVE_ROWS'(prop_sum), PROP_ROW_W);
+    carry_rows = product_rows(SAVE_W'(rate), SAVE_ROWS'(prop_carry), PROP_ROW_W);
     deriv_rows = product_rows(SAVE_W'(rate), SAVE_ROWS'(deriv_value), DERIV_W);
-    for (int unsigned row = 0; row < DERIV_W; row++) begin
-      rows[CUT_W+row] = deriv_rows[row];
+    for (int unsigned row = 0; row < PROP_ROW_W; row++) begin
+      rows[PROP_ROW_W+row] = carry_rows[row];
     end
-    return carry_save(rows, CUT_W + DERIV_W);
+    rows[2*PROP_ROW_W] = SAVE_W'(rate) & {SAVE_W{prop_in}};
+    for (int unsigned row = 0; row < DERIV_W; row++) begin
+      rows[2*PROP_ROW_W+1+row] = deriv_rows[row];
+    end
+    return carry_save(rows, CUT_ROWS);
   endfunction
 
   logic [STALE_W-1:0] fb_limit;
@@ -431,6 +488,8 @@ module cs_rate_step
   logic use_ece;
   logic use_loc;
   logic defaults;
+  logic [PROP_HIGH_W:0] prop_ece;
+  logic [PROP_HIGH_W:0] prop_loc;
   logic ece_half;
   logic loc_half;
   // The products are below 2^89 and 2^73, and the shifts drop their low bits.
@@ -455,8 +514,13 @@ module cs_rate_step
   assign use_ece = (s7_m_ece != '0) && !fb_stale;
   assign use_loc = ((s7_m_ece == '0) || fb_stale) && (s7_m_loc != '0) && !loc_stale;
   assign defaults = cap_stale || s7_no_capacity;
-  assign ece_half = (s7_deriv_ece + s7_prop_ece) >= HALF;
-  assign loc_half = (s7_deriv_loc + s7_prop_loc) >= HALF;
+  // cp + cd against a halving, with cp = product >> 23 unclamped
+  assign prop_ece = (PROP_HIGH_W + 1)'(s7_prop_ece_sum) + (PROP_HIGH_W + 1)'(s7_prop_ece_carry)
+      + (PROP_HIGH_W + 1)'(s7_prop_ece_in);
+  assign prop_loc = (PROP_HIGH_W + 1)'(s7_prop_loc_sum) + (PROP_HIGH_W + 1)'(s7_prop_loc_carry)
+      + (PROP_HIGH_W + 1)'(s7_prop_loc_in);
+  assign ece_half = (prop_ece + (PROP_HIGH_W + 1)'(s7_deriv_ece)) >= (PROP_HIGH_W + 1)'(HALF);
+  assign loc_half = (prop_loc + (PROP_HIGH_W + 1)'(s7_deriv_loc)) >= (PROP_HIGH_W + 1)'(HALF);
 
   assign slope_full = s7_slope_sum + s7_slope_carry;
   assign default_full = s7_default_sum + s7_default_carry;
@@ -467,8 +531,20 @@ module cs_rate_step
   assign increase_save = carry_save(
       product_rows(SAVE_W'(s7_r_in), SAVE_ROWS'(s7_growth), GROWTH_W), GROWTH_W
   );
-  assign ece_cut = cut_save(s7_r_in, s7_prop_ece, s7_deriv_ece);
-  assign loc_cut = cut_save(s7_r_in, s7_prop_loc, s7_deriv_loc);
+  assign ece_cut = cut_save(
+      s7_r_in,
+      s7_prop_ece_sum[PROP_ROW_W-1:0],
+      s7_prop_ece_carry[PROP_ROW_W-1:0],
+      s7_prop_ece_in,
+      s7_deriv_ece
+  );
+  assign loc_cut = cut_save(
+      s7_r_in,
+      s7_prop_loc_sum[PROP_ROW_W-1:0],
+      s7_prop_loc_carry[PROP_ROW_W-1:0],
+      s7_prop_loc_in,
+      s7_deriv_loc
+  );
 
   // The cut of the chosen level, r_in << 23 when it is clamped to a halving
   always_comb begin
@@ -534,6 +610,37 @@ module cs_rate_step
     end
   end
 
+  // a + b + c modulo 2^WASH_W. One row of 3:2 compressors, then blocks of
+  // BLOCK_W bits summed for both carries in and picked by the carry out of
+  // the block below. We write the adder out because synthesis built the
+  // plain sums of stages 8 and 9 as long carry chains.
+  function automatic logic [WASH_W-1:0] split_sum(logic [WASH_W-1:0] a, logic [WASH_W-1:0] b,
+                                                  logic [WASH_W-1:0] c);
+    logic [PAD_W-1:0] sum_row;
+    logic [PAD_W-1:0] carry_row;
+    logic [BLOCK_W:0] without_carry;
+    logic [BLOCK_W:0] with_carry;
+    logic carry;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PAD_W-1:0] total;
+    /* verilator lint_on UNUSEDSIGNAL */
+    sum_row = '0;
+    carry_row = '0;
+    sum_row[WASH_W-1:0] = a ^ b ^ c;
+    carry_row[WASH_W:1] = (a & b) | (a & c) | (b & c);
+    carry = 1'b0;
+    total = '0;
+    for (int block = 0; block < BLOCKS; block++) begin
+      without_carry = (BLOCK_W + 1)'(sum_row[block*BLOCK_W+:BLOCK_W])
+          + (BLOCK_W + 1)'(carry_row[block*BLOCK_W+:BLOCK_W]);
+      with_carry = (BLOCK_W + 1)'(sum_row[block*BLOCK_W+:BLOCK_W])
+          + (BLOCK_W + 1)'(carry_row[block*BLOCK_W+:BLOCK_W]) + (BLOCK_W + 1)'(1);
+      total[block*BLOCK_W+:BLOCK_W] = carry ? with_carry[BLOCK_W-1:0] : without_carry[BLOCK_W-1:0];
+      carry = carry ? with_carry[BLOCK_W] : without_carry[BLOCK_W];
+    end
+    return total[WASH_W-1:0];
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Stage 8: r1 = r_in * (1 + p - c) + add
   // ---------------------------------------------------------------------------
@@ -547,6 +654,7 @@ module cs_rate_step
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ECE_W-1:0] m_next;
   logic [RATE_W-1:0] floor_rate;
+  logic [RATE_W-1:0] default_floor;
   logic [RATE_W-1:0] ceiling_rate;
 
   assign add_row = s8_slow_start ? PRODUCT_W'(2)
@@ -557,7 +665,8 @@ module cs_rate_step
       + ~PRODUCT_W'(s8_cut_carry);
 
   assign m_next = s8_use_ece ? s8_m_ece : (s8_use_loc ? s8_m_loc : '0);
-  assign floor_rate = s8_defaults ? RATE_W'(params_i.r_min_def) << RATE_FRAC_W : s8_r_min;
+  assign default_floor = RATE_W'(params_i.r_min_def) << RATE_FRAC_W;
+  assign floor_rate = s8_defaults ? default_floor : s8_r_min;
   assign ceiling_rate = RATE_W'(params_i.r_max) << RATE_FRAC_W;
 
   logic              s9_valid;
@@ -571,6 +680,8 @@ module cs_rate_step
   logic [RATE_W-1:0] s9_lowest;
   logic              s9_pull;
   logic              s9_restart;
+  logic [WASH_W-1:0] s9_bucket_below;
+  logic [WASH_W-1:0] s9_bucket_above;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -589,9 +700,20 @@ module cs_rate_step
       s9_t <= s8_t;
       s9_m_next <= m_next;
       s9_floor <= floor_rate;
-      s9_lowest <= (floor_rate > ceiling_rate) ? ceiling_rate : floor_rate;
+      // Both floors are worked through and picked last, off the defaults
+      // flag's fan-out.
+      if (s8_defaults) begin
+        s9_lowest <= (default_floor > ceiling_rate) ? ceiling_rate : default_floor;
+        s9_bucket_below <= split_sum(WASH_W'(s8_r_bkt), ~(WASH_W'(default_floor) << 2), WASH_W'(1));
+      end else begin
+        s9_lowest <= (s8_r_min > ceiling_rate) ? ceiling_rate : s8_r_min;
+        s9_bucket_below <= split_sum(WASH_W'(s8_r_bkt), ~(WASH_W'(s8_r_min) << 2), WASH_W'(1));
+      end
       s9_pull <= !s8_slow_start && !s8_idle && s8_bucket_due;
       s9_restart <= s8_slow_start || s8_idle || s8_bucket_due;
+      s9_bucket_above <= split_sum(
+          WASH_W'(s8_r_bkt), ~((WASH_W'(ceiling_rate) << 2) + WASH_W'(4)), WASH_W'(1)
+      );
     end
   end
 
@@ -599,10 +721,9 @@ module cs_rate_step
   // Stage 9: washout and clamp
   // ---------------------------------------------------------------------------
 
+
   logic signed [WASH_W-1:0] r1_wide;
   logic signed [WASH_W-1:0] bucket_wide;
-  logic signed [WASH_W-1:0] floor_quad;
-  logic signed [WASH_W-1:0] ceiling_quad;
   logic signed [WASH_W-1:0] washed_sum;
   logic signed [WASH_W-1:0] washed_below;
   logic signed [WASH_W-1:0] washed_above;
@@ -615,14 +736,13 @@ module cs_rate_step
 
   assign r1_wide = WASH_W'(s9_r1);
   assign bucket_wide = WASH_W'(s9_r_bkt);
-  assign floor_quad = WASH_W'(s9_floor) << 2;
-  assign ceiling_quad = (WASH_W'(ceiling_rate) << 2) + WASH_W'(4);
 
   // The clamp compares the unshifted sum 3 * r1 + r_bkt with 4 * lo and
   // 4 * hi + 4, so it runs beside the washout adder instead of after it.
-  assign washed_sum = r1_wide + (r1_wide <<< 1) + bucket_wide;
-  assign washed_below = r1_wide + (r1_wide <<< 1) + bucket_wide - floor_quad;
-  assign washed_above = r1_wide + (r1_wide <<< 1) + bucket_wide - ceiling_quad;
+  // r_bkt less each bound comes from stage 8, so each compare adds three rows.
+  assign washed_sum = split_sum(r1_wide, r1_wide <<< 1, bucket_wide);
+  assign washed_below = split_sum(r1_wide, r1_wide <<< 1, s9_bucket_below);
+  assign washed_above = split_sum(r1_wide, r1_wide <<< 1, s9_bucket_above);
 
   assign r2 = s9_pull ? WIDE_W'(washed_sum >>> 2) : s9_r1;
   assign below = s9_pull ? washed_below[WASH_W-1] : (s9_r1 < WIDE_W'(s9_floor));
