@@ -25,8 +25,11 @@ Failing tests and missed targets
   corner, while its layout estimate gives +61.9 ps. Two rounds of RTL work
   took the worst slack from -492 ps. The paths that remain are the egress
   window fold behind the port read (stage 0 of cs_egress), the pacer's
-  stage-11 increment compare, the rate step's proportional product and final
-  sum, and two products in cs_rxest. A fix of the egress path needs the window
+  stage-11 increment compare, the rate step's slope sums of stage 7 (-34 ps
+  and -13 ps, after its proportional product and clamp sums were
+  re-pipelined) and two products in cs_rxest. Runs differ: three runs on
+  one branch, changing only cs_rate_step, gave the egress fold -148 ps to
+  -520 ps. A fix of the egress path needs the window
   read a cycle earlier, in the acceptance cycle. The place-and-route flow
   (``make pnr``) does not exist yet, so no routed figure is available.
 * Throughput in compressed time is below one event per cycle: 0.25 send_req

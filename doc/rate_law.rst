@@ -287,8 +287,11 @@ compares and the two differences) are written as carry-select adders of
 built them as carry chains through all 67 bits. Synthesis of the unit alone
 at the slow corner (``make synth-units SYNTH_UNITS=cs_rate``) gives 97,361
 cells, 11,543 of them flops, and the worst path between registers meets the
-2.5 ns clock with 9.5 ps to spare (stage 8, the defaults flag into r1). The
-whole block's figures are in :doc:`known_issues`.
+2.5 ns clock with 9.5 ps to spare (stage 8, the defaults flag into r1).
+In ``make synth`` of the whole block the unit's worst paths are the slope
+sums of stage 7, at -34 ps and -13 ps. secs(idle_cap) is registered from the
+parameters, one cycle behind them, because synthesis otherwise shared one
+multiplier between it and secs(dt) behind the idle select.
 
 Forwarding
 ----------

@@ -168,6 +168,7 @@ module cs_rate_step
   logic  [   SECS_SHIFT:0] secs_low;
   logic  [SECS_IDLE_W-1:0] secs_capped;
   logic  [SECS_IDLE_W-1:0] secs_idle;
+  logic  [SECS_IDLE_W-1:0] secs_idle_q;
   save_t                   growth_save;
 
   // min(m, M) << (15 - m_shift), which is at most 2^15. The proportional
@@ -189,6 +190,17 @@ module cs_rate_step
       + (SECS_SHIFT + 1)'(secs_save.carry_row[SECS_SHIFT-1:0]);
   assign secs_capped = SECS_IDLE_W'((64'(dt_i[IDLE_W-1:0]) * 64'(NS_TO_SECS)) >> SECS_SHIFT);
   assign secs_idle = SECS_IDLE_W'((64'(params_i.idle_cap) * 64'(NS_TO_SECS)) >> SECS_SHIFT);
+
+  // secs(idle_cap) is registered, one cycle behind the parameters, which
+  // change only while the engine is idle. Synthesis otherwise shares one
+  // multiplier between it and secs(dt) behind the idle select.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      secs_idle_q <= '0;
+    end else begin
+      secs_idle_q <= secs_idle;
+    end
+  end
 
   assign dt_capped = idle_i ? params_i.idle_cap : dt_i[IDLE_W-1:0];
   assign growth_inverse = sig_i.ss_done ? derived_i.inv_probe : derived_i.inv_ss;
@@ -241,7 +253,7 @@ module cs_rate_step
         s6_secs_carry <= secs_save.carry_row[SECS_SHIFT+:SECS_W];
         s6_secs_in <= secs_low[SECS_SHIFT];
       end
-      s6_secs_dtc <= idle_i ? secs_idle : secs_capped;
+      s6_secs_dtc <= idle_i ? secs_idle_q : secs_capped;
       s6_growth_sum <= growth_save.sum_row[GROWTH_FULL_W-1:0];
       s6_growth_carry <= growth_save.carry_row[GROWTH_FULL_W-1:0];
       s6_age_fb <= clip_age(t_i, t_fb_i);
