@@ -40,8 +40,25 @@ Failing tests and missed targets
 Not built yet
 -------------
 
-* ``make pnr`` (the layout at 512 aggregates and 2,048 flows, equivalence of
-  the routed netlist, the gate-level test from X) has no target.
+* ``make pnr`` has not passed. Its steps run at 512 aggregates and 2,048
+  flows (``pnr/README.rst``), and the first run got through synthesis,
+  placement, the clock tree (setup +0.16 ps, hold +11.9 ps, both corners with
+  estimated wires) and global routing. Detailed routing, the corner timing of
+  the routed layout and the equivalence of the routed netlist had not finished
+  on the shared machine, so router DRC, unrouted nets and the routed WC and BC
+  slacks are not known. The gate-level ``smoke_send`` and the from-X reset
+  check pass on the synthesized netlist.
+* The equivalence checker gave no answer on the whole synthesized
+  ``cs_top_layout`` (247,234 cells) within its 3,600 s budget. A proof of the
+  routed netlist will likely need a longer budget or a check unit by unit.
+* The layout size is not much smaller than the full size in logic. It cuts the
+  context RAMs from 1,184 macros to 148, but the standard cells only from
+  278,229 to 247,234 and the flops not at all, because the datapath and the
+  pipeline registers do not depend on the counts.
+* On the netlist the top-level testbench checks the ports alone. The S- and
+  R-lane issue order and the row write-backs are observed inside the RTL, and
+  the netlist keeps none of those names.
+
 * ``make coverage`` fails and is not in ``.ci/run``. Lines and branches are
   at 100.0 % and 99.8 % after the exclusions in ``dv/coverage/exclusions.txt``,
   but three cover points are never hit: credits held and returned during a
