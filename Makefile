@@ -158,8 +158,15 @@ PNR_GATE_FILES = rtl/cs_pkg.sv $(PNR_NETLIST) $(SIM_MODELS)
 
 .PHONY: pnr pnr-synth pnr-flow pnr-timing pnr-eq pnr-gate-test pnr-reset-x
 
-pnr: pnr-flow pnr-timing pnr-eq pnr-gate-test pnr-reset-x
-	$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) --top $(PNR_TOP) | tee $(PNR_DIR)/report.txt
+# The checks after the flow all run, so the report shows every figure
+pnr:
+	$(MAKE) --no-print-directory pnr-flow
+	status=0
+	for step in pnr-timing pnr-eq pnr-gate-test pnr-reset-x; do
+	  $(MAKE) --no-print-directory $$step || status=1
+	done
+	$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) --top $(PNR_TOP) | tee $(PNR_DIR)/report.txt || status=1
+	exit $$status
 
 pnr-synth:
 	test -n "$(FLOW_HOME)" || { echo "layout needs FLOW_HOME, the OpenROAD-flow-scripts folder" >&2; exit 1; }
