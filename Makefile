@@ -144,10 +144,12 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --timeout $(TIMEOUT)
 
 # Formal proofs at the formal size (8 aggregates, 16 flows), see formal/README.rst.
-# The proofs run side by side. Each must end in PASS: a failed, undecided,
-# timed-out or crashed proof fails the target.
+# Up to JOBS proofs run side by side, each stopped after FORMAL_TIMEOUT seconds.
+# Each must end in PASS: a failed, undecided, timed-out or crashed proof fails
+# the target.
 FORMAL_PROPS := queues answer_bound pacer_order rate_bounds forwarding
 FORMAL_DIR := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 3600
 
 formal:
 	props="$(if $(PROP),$(PROP),$(FORMAL_PROPS))"
@@ -155,18 +157,17 @@ formal:
 	  [ -f formal/$$prop.sby ] || { echo "no proof named $$prop" >&2; exit 1; }
 	done
 	mkdir -p $(FORMAL_DIR)
-	for prop in $$props; do
-	  rm -f $(FORMAL_DIR)/$$prop.rc
-	  ( (cd formal && sby -f --prefix ../$(FORMAL_DIR)/$$prop $$prop.sby) > $(FORMAL_DIR)/$$prop.log 2>&1; \
-	    echo $$? > $(FORMAL_DIR)/$$prop.rc ) &
-	done
-	wait
+	for prop in $$props; do rm -f $(FORMAL_DIR)/$$prop.rc; done
+	printf '%s\n' $$props | xargs -P $(JOBS) -I{} sh -c \
+	  'cd formal && timeout $(FORMAL_TIMEOUT) sby -f --prefix ../$(FORMAL_DIR)/{} {}.sby > ../$(FORMAL_DIR)/{}.log 2>&1; \
+	   echo $$? > ../$(FORMAL_DIR)/{}.rc' || true
 	failed=""
 	for prop in $$props; do
 	  log=$(FORMAL_DIR)/$$prop.log
 	  if [ "$$(cat $(FORMAL_DIR)/$$prop.rc 2>/dev/null)" = 0 ] && grep -q "DONE (PASS" $$log \
 	      && ! grep -q "DONE (\(FAIL\|UNKNOWN\|ERROR\|TIMEOUT\)" $$log; then
 	    echo "formal $$prop: PASS"
+	    grep -E "summary: Elapsed (clock|process) time" $$log | sed 's/^.*summary: /  /' || true
 	  else
 	    echo "formal $$prop: FAILED, see $$log"
 	    grep -E "summary:|DONE" $$log | tail -n 8 || true
