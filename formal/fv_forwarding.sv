@@ -1,9 +1,10 @@
-// Formal harness of cs_rate: the stage-4 fields of a sender row, forwarded
-// between back-to-back operations, equal a serial application of the same
-// updates to a shadow row. One watched aggregate among the 8 is compared.
-// The sender RAM is modelled for the watched row, and positions 10 to 23 of
-// the view are a delay line of the rows cs_rate hands on, which is what
-// cs_pacer and the retired-row history hold for these fields.
+// Formal harness of cs_rate: forwarded fields of a sender row equal a serial
+// application of the same updates to a shadow row of one watched aggregate
+// among the 8. The stage-4 fields are compared by default and the rate loop
+// fields (r, m_prev, r_bkt, t_bkt) with FV_LOOP. The sender RAM is modelled for
+// the watched row, and positions 10 to 23 of the view are a delay line of the
+// rows cs_rate hands on, which is what cs_pacer and the retired-row history
+// hold for these fields.
 module fv_forwarding
   import cs_pkg::*;
 (
@@ -28,6 +29,28 @@ module fv_forwarding
   // Stage-4 fields and their serial update
   // ---------------------------------------------------------------------------
 
+`ifdef FV_LOOP
+  // The row with every field outside the rate loop group cleared
+  function automatic cs_srow_t group(cs_srow_t row);
+    cs_srow_t kept;
+    kept            = '0;
+    kept.r          = row.r;
+    kept.sig.m_prev = row.sig.m_prev;
+    kept.r_bkt      = row.r_bkt;
+    kept.t_bkt      = row.t_bkt;
+    return kept;
+  endfunction
+
+  function automatic cs_srow_t with_group(cs_srow_t fill, cs_srow_t row);
+    cs_srow_t view;
+    view            = fill;
+    view.r          = row.r;
+    view.sig.m_prev = row.sig.m_prev;
+    view.r_bkt      = row.r_bkt;
+    view.t_bkt      = row.t_bkt;
+    return view;
+  endfunction
+`else
   // The row with every field outside the stage-4 group cleared. m_prev travels
   // in the signal word but belongs to the rate loop.
   function automatic cs_srow_t group(cs_srow_t row);
@@ -45,6 +68,24 @@ module fv_forwarding
     kept.t_send     = row.t_send;
     return kept;
   endfunction
+
+  // The group of row over the free fields of fill
+  function automatic cs_srow_t with_group(cs_srow_t fill, cs_srow_t row);
+    cs_srow_t view;
+    view          = fill;
+    view.cfg      = row.cfg;
+    view.cfg_copy = row.cfg_copy;
+    view.sig      = row.sig;
+    view.r_min    = row.r_min;
+    view.t_fb     = row.t_fb;
+    view.t_loc    = row.t_loc;
+    view.t_cap    = row.t_cap;
+    view.t_ctrl   = row.t_ctrl;
+    view.t_send   = row.t_send;
+    return view;
+  endfunction
+
+`endif
 
   typedef struct packed {
     cs_srow_t         row;
@@ -153,6 +194,38 @@ module fv_forwarding
     return result;
   endfunction
 
+`ifdef FV_LOOP
+  // Rate of a fresh row, the command's rate (r_seed if none) clamped to
+  // [r_min_def, r_max]. Crossed bounds give r_max.
+  function automatic logic [RATE_W-1:0] open_rate(cs_s_issue_t issue, cs_param_t params);
+    logic [RATE_INT_W-1:0] rate;
+    rate = params.r_seed;
+    if (issue.mode == MODE_MBECN && issue.rate != '0) rate = issue.rate;
+    if (issue.mode == MODE_FIXED) rate = issue.rate;
+    if (issue.mode inside {MODE_MBECN, MODE_FIXED}) begin
+      if (rate < params.r_min_def) rate = params.r_min_def;
+      if (rate > params.r_max) rate = params.r_max;
+    end
+    return RATE_W'(rate) << RATE_FRAC_W;
+  endfunction
+
+  // The loop fields after an operation that runs no step. A step's own
+  // result is the design's, so a stepped operation leaves them unchanged here
+  // and the shadow takes its result when it leaves stage 9.
+  function automatic cs_srow_t apply_loop(cs_srow_t stored, cs_s_op_t op, cs_param_t params);
+    cs_srow_t result;
+    result = stored;
+    if (op.issue.op == SOP_OPEN) begin
+      result       = '0;
+      result.r     = open_rate(op.issue, params);
+      result.r_bkt = result.r;
+    end else if (op.seeded_now) begin
+      result.t_bkt = op.issue.t_ns;
+    end
+    return result;
+  endfunction
+
+`endif
   // ---------------------------------------------------------------------------
   // Design
   // ---------------------------------------------------------------------------
@@ -168,6 +241,20 @@ module fv_forwarding
   logic     [S_LOOP_LAST:S_VIEW_LO]            stage_valid;
   cs_sop_e  [S_LOOP_LAST:S_VIEW_LO]            stage_op;
   logic     [S_LOOP_LAST:S_VIEW_LO][CTX_W-1:0] stage_ctx;
+  logic     [             RATE_W-1:0]            entry_r;
+  logic     [              ECE_W-1:0]            entry_m_prev;
+  logic     [             RATE_W-1:0]            entry_r_bkt;
+  logic     [                T_W-1:0]            entry_t_bkt;
+  cs_srow_t                                    entry_row;
+
+  // Loop fields that a step takes at stage 6
+  always_comb begin
+    entry_row            = '0;
+    entry_row.r          = entry_r;
+    entry_row.sig.m_prev = entry_m_prev;
+    entry_row.r_bkt      = entry_r_bkt;
+    entry_row.t_bkt      = entry_t_bkt;
+  end
 
   fv_rate_dut u_dut (
       .clk_i             (clk_i),
@@ -204,7 +291,11 @@ module fv_forwarding
       .stage_record_o    (stage_record),
       .stage_valid_o     (stage_valid),
       .stage_op_o        (stage_op),
-      .stage_ctx_o       (stage_ctx)
+      .stage_ctx_o       (stage_ctx),
+      .entry_r_o         (entry_r),
+      .entry_m_prev_o    (entry_m_prev),
+      .entry_r_bkt_o     (entry_r_bkt),
+      .entry_t_bkt_o     (entry_t_bkt)
   );
 
   // ---------------------------------------------------------------------------
@@ -299,35 +390,10 @@ module fv_forwarding
   // operation among its match flags, and then the merged fields are not used.
   always_comb begin
     merged = in_srow_i;
-    if (in_issue_i.ctx == watch_q) begin
-      merged.cfg      = stored_q.cfg;
-      merged.cfg_copy = stored_q.cfg_copy;
-      merged.sig      = stored_q.sig;
-      merged.r_min    = stored_q.r_min;
-      merged.t_fb     = stored_q.t_fb;
-      merged.t_loc    = stored_q.t_loc;
-      merged.t_cap    = stored_q.t_cap;
-      merged.t_ctrl   = stored_q.t_ctrl;
-      merged.t_send   = stored_q.t_send;
-    end
+    if (in_issue_i.ctx == watch_q) merged = with_group(in_srow_i, stored_q);
   end
 
   // Views as cs_top wires them, the fields outside the group left free
-  function automatic cs_srow_t with_group(cs_srow_t fill, cs_srow_t row);
-    cs_srow_t view;
-    view          = fill;
-    view.cfg      = row.cfg;
-    view.cfg_copy = row.cfg_copy;
-    view.sig      = row.sig;
-    view.r_min    = row.r_min;
-    view.t_fb     = row.t_fb;
-    view.t_loc    = row.t_loc;
-    view.t_cap    = row.t_cap;
-    view.t_ctrl   = row.t_ctrl;
-    view.t_send   = row.t_send;
-    return view;
-  endfunction
-
   always_comb begin
     for (int p = S_VIEW_LO; p <= S_LOOP_LAST; p++) send_view[p] = rate_view[p];
     send_view[S_VINC] = with_group(view_fill_i[S_VINC], out_op.srow);
@@ -356,6 +422,159 @@ module fv_forwarding
     end
   end
 
+`ifdef FV_LOOP
+  // ---------------------------------------------------------------------------
+  // Shadow row of the watched aggregate, updated one operation at a time
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned LOOP_LEN = S_VINC - S_LOOP;
+
+  function automatic logic touched(logic valid, cs_sop_e op);
+    return valid && !(op inside {SOP_NONE, SOP_SKIP});
+  endfunction
+
+  cs_srow_t shadow_q;
+  cs_srow_t expected;
+  logic     watched;
+
+  assign watched = out_touch && out_op.issue.ctx == watch_q;
+
+  always_comb begin
+    expected = group(out_op.srow);
+    if (!out_op.stepped) expected = apply_loop(shadow_q, out_op, params_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) shadow_q <= '0;
+    else if (watched) shadow_q <= expected;
+  end
+
+  // Issue hold of cs_evq, as cs_rate asserts it: no older operation of the
+  // row that writes the loop fields is inside the loop when a step enters it
+  always_comb begin
+    if (rst_ni && stage_valid[S_LOOP] && stage_record[S_LOOP].stepped) begin
+      for (int k = 1; k < LOOP_LEN; k++) begin
+        if (stage_record[S_LOOP].match_send[k]) begin
+          assume (!stage_record[S_LOOP+k].stepped && !stage_record[S_LOOP+k].seeded_now
+              && stage_record[S_LOOP+k].issue.op != SOP_OPEN);
+        end
+      end
+    end
+  end
+
+  // Properties: an operation that runs no step leaves stage 9 with the serial
+  // loop fields and the rate before it as r_in, and a step enters the loop
+  // with the serial loop fields
+  cs_srow_t chain;
+
+  always_comb begin
+    chain = watched ? expected : shadow_q;
+    for (int p = S_LOOP_LAST; p > S_LOOP; p--) begin
+      if (touched(stage_valid[p], stage_op[p]) && stage_ctx[p] == watch_q) begin
+        chain = apply_loop(chain, stage_record[p], params_i);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && watched && !out_op.stepped) begin
+      assert (group(out_op.srow) == expected);
+      assert (out_op.r_in == expected.r);
+    end
+    if (rst_ni && touched(stage_valid[S_LOOP], stage_op[S_LOOP]) && stage_ctx[S_LOOP] == watch_q
+        && stage_record[S_LOOP].stepped) begin
+      assert (entry_row == chain);
+    end
+  end
+
+  // State lemmas
+  logic     newer_line;
+  logic     newer_history;
+  logic     near;
+  cs_srow_t expected_carried;
+
+  always_comb begin
+    if (rst_ni) begin
+      // The newest row of the watched aggregate past stage 10 is the shadow,
+      // and the newest written one is the RAM row
+      newer_line    = 1'b0;
+      newer_history = 1'b0;
+      for (int p = LINE_LO; p <= S_VIEW_HI; p++) begin
+        if (line_touch[p] && line_ctx_q[p] == watch_q) begin
+          if (!newer_line) assert (line_row_q[p] == shadow_q);
+          if (p > S_WB_SEND && !newer_history) assert (line_row_q[p] == stored_q);
+          newer_line = 1'b1;
+          if (p > S_WB_SEND) newer_history = 1'b1;
+        end
+        if (p == S_WB_SEND && !newer_line) assert (stored_q == shadow_q);
+      end
+      for (int p = LINE_LO; p <= S_VIEW_HI; p++) assert (line_row_q[p] == group(line_row_q[p]));
+      assert (shadow_q == group(shadow_q) && stored_q == group(stored_q));
+
+      // An operation in stages 5 to 9 carries its merged r, r_bkt and t_bkt,
+      // which are the shadow's while no older operation of the aggregate has
+      // left stage 9 since its merge. m_prev came with the signal word at
+      // stage 4 from the nearest older operation, which is the shadow's too
+      // unless a CTX_OPEN ahead cleared it. An open carries its fresh row.
+      for (int p = S_VIEW_LO; p <= S_LOOP_LAST; p++) begin
+        if (touched(stage_valid[p], stage_op[p]) && stage_ctx[p] == watch_q) begin
+          near = 1'b0;
+          for (int k = 1; k <= S_FWD_SEND; k++) begin
+            if (p + k >= S_VINC && stage_record[p].match_send[k]) near = 1'b1;
+          end
+          expected_carried = shadow_q;
+          for (int q = p + 1; q <= S_LOOP_LAST; q++) begin
+            if (touched(stage_valid[q], stage_op[q]) && stage_ctx[q] == watch_q
+                && stage_op[q] == SOP_OPEN) begin
+              expected_carried.sig.m_prev = '0;
+            end
+          end
+          if (stage_op[p] == SOP_OPEN) begin
+            assert (group(stage_record[p].srow) == apply_loop(shadow_q, stage_record[p], params_i));
+          end else if (!near) begin
+            assert (group(stage_record[p].srow) == expected_carried);
+          end
+        end
+      end
+
+      // The match flags of the stages name the operations ahead
+      for (int p = S_VIEW_LO; p <= S_LOOP_LAST; p++) begin
+        if (touched(stage_valid[p], stage_op[p])) begin
+          for (int k = 1; k <= S_FWD_SEND; k++) begin
+            if (p + k <= S_LOOP_LAST) begin
+              assert (stage_record[p].match_send[k] == (touched(stage_valid[p+k], stage_op[p+k])
+                  && stage_ctx[p+k] == stage_ctx[p]));
+            end else if (p + k == S_VINC) begin
+              assert (stage_record[p].match_send[k] == (out_touch
+                  && out_op.issue.ctx == stage_ctx[p]));
+            end else begin
+              assert (stage_record[p].match_send[k] == (line_touch[p+k]
+                  && line_ctx_q[p+k] == stage_ctx[p]));
+            end
+          end
+        end
+      end
+
+      // The trail matches the stages and the delay line
+      for (int k = 1; k < RATE_STAGES; k++) begin
+        assert (trail_touch_q[k] == (stage_valid[S_COEF+k]
+            && !(stage_op[S_COEF+k] inside {SOP_NONE, SOP_SKIP})));
+        if (trail_touch_q[k]) assert (trail_ctx_q[k] == stage_ctx[S_COEF+k]);
+      end
+      assert (trail_touch_q[RATE_STAGES] == out_touch);
+      if (out_touch) assert (trail_ctx_q[RATE_STAGES] == out_op.issue.ctx);
+      for (int k = RATE_STAGES + 1; k <= S_FWD_SEND; k++) begin
+        assert (trail_touch_q[k] == line_touch[S_COEF+k]);
+        if (trail_touch_q[k]) assert (trail_ctx_q[k] == line_ctx_q[S_COEF+k]);
+      end
+      for (int k = 1; k <= S_FWD_SEND; k++) begin
+        if (trail_touch_q[k]) assert (32'(trail_ctx_q[k]) < NUM_CTX);
+      end
+    end
+  end
+
+
+`else
   // ---------------------------------------------------------------------------
   // Shadow row of the watched aggregate, updated one operation at a time
   // ---------------------------------------------------------------------------
@@ -445,5 +664,7 @@ module fv_forwarding
       end
     end
   end
+
+`endif
 
 endmodule

@@ -75,7 +75,11 @@ module fv_rate_bounds
       .stage_record_o    (stage_record),
       .stage_valid_o     (stage_valid),
       .stage_op_o        (),
-      .stage_ctx_o       ()
+      .stage_ctx_o       (),
+      .entry_r_o         (),
+      .entry_m_prev_o    (),
+      .entry_r_bkt_o     (),
+      .entry_t_bkt_o     ()
   );
 
   // ---------------------------------------------------------------------------

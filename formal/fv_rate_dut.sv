@@ -45,7 +45,13 @@ module fv_rate_dut
     output cs_s_op_t [S_LOOP_LAST:S_VIEW_LO]            stage_record_o,
     output logic     [S_LOOP_LAST:S_VIEW_LO]            stage_valid_o,
     output cs_sop_e  [S_LOOP_LAST:S_VIEW_LO]            stage_op_o,
-    output logic     [S_LOOP_LAST:S_VIEW_LO][CTX_W-1:0] stage_ctx_o
+    output logic     [S_LOOP_LAST:S_VIEW_LO][CTX_W-1:0] stage_ctx_o,
+
+    // Loop fields that a step takes at stage 6
+    output logic [RATE_W-1:0] entry_r_o,
+    output logic [ ECE_W-1:0] entry_m_prev_o,
+    output logic [RATE_W-1:0] entry_r_bkt_o,
+    output logic [   T_W-1:0] entry_t_bkt_o
 );
 
   cs_rate #(
@@ -90,6 +96,11 @@ module fv_rate_dut
   assign cut_r_in_o = u_rate.u_step.s7_r_in;
   assign cut_sum_o = u_rate.u_step.cut.sum_row;
   assign cut_carry_o = u_rate.u_step.cut.carry_row;
+
+  assign entry_r_o = u_rate.u_step.r_in_i;
+  assign entry_m_prev_o = u_rate.u_step.m_prev_i;
+  assign entry_r_bkt_o = u_rate.u_step.r_bkt_i;
+  assign entry_t_bkt_o = u_rate.u_step.t_bkt_i;
 
   for (genvar stage = S_VIEW_LO; stage <= S_LOOP_LAST; stage++) begin : g_stage
     assign stage_record_o[stage] = u_rate.stage_q[stage];

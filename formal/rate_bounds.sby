@@ -21,8 +21,8 @@ clamp: cutpoint fv_rate_dut/w:u_rate.u_step.s9_r1 fv_rate_dut/w:u_rate.u_step.s8
 clamp: cutpoint fv_rate_dut/w:u_rate.u_step.fb_stale fv_rate_dut/w:u_rate.u_step.loc_stale
 # The cut is checked on its coefficient, so the products of r_in are free
 # values, as are the staleness tests, which only widens the cases.
-cut: cutpoint fv_rate_dut/w:u_rate.u_step.ece_save fv_rate_dut/w:u_rate.u_step.loc_save_cut
-cut: cutpoint fv_rate_dut/w:u_rate.u_step.rise_save fv_rate_dut/w:u_rate.u_step.s9_r1
+cut: cutpoint fv_rate_dut/w:u_rate.u_step.ece_cut fv_rate_dut/w:u_rate.u_step.loc_cut
+cut: cutpoint fv_rate_dut/w:u_rate.u_step.increase_save fv_rate_dut/w:u_rate.u_step.s9_r1
 cut: cutpoint fv_rate_dut/w:u_rate.u_step.fb_stale fv_rate_dut/w:u_rate.u_step.loc_stale
 cut: cutpoint fv_rate_dut/w:u_rate.u_step.s8_defaults
 clamp: read_slang --top fv_rate_bounds cs_pkg.sv fv_rate_bounds.sv
