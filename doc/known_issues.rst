@@ -48,16 +48,34 @@ Not built yet
   PARAM_LOAD quiesce (``param_load_traffic`` stops its sources before the
   quiesce) and a control step that reaches r_max. The full run takes about
   27 minutes on 2 cores, mostly building the testbenches.
-* ``make formal`` runs five SymbiYosys proofs at the formal size
-  (``formal/README.rst`` gives engine, depth and result of each), but it is
-  not in ``.ci/run`` yet. The forwarding proof covers the stage-4 fields of
-  the sender row only and takes about 15 minutes. The "no cut above r/2"
-  half of rate_bounds is proven on the cut coefficient, not on the summed
-  product rows. The concurrent SVA twins in ``dv/sva`` are not yet part of the
-  top-level testbench build.
 * PARAM_LOAD does not check ``r_min_def <= r_min_ceil`` or
   ``r_min_def <= r_max``. A set with the floor above r_max loads, and every
   step then clamps to r_max below the floor.
+
+Limits of the proofs
+--------------------
+
+* The "no cut above r/2" half of rate_bounds is proven on the cut coefficient,
+  not on the summed product rows. The task on the rows was stopped after
+  5 minutes of CPU time without a result, because the solver would have to
+  prove a 54 by 24 bit multiplier. The full inequality r1 >= r_in / 2 is
+  checked on every control step in simulation, by the twin in every top-level
+  test and by the unit's own assertion.
+* The forwarding proof takes the control step's results and the V
+  increments as free values, so it shows that every home stage reads the
+  serial state and applies the unit's own update to it, not that the update
+  is right (the reference model checks that). RAM errors and the receiver
+  row are left out.
+* The rate loop fields (r, m_prev, r_bkt, t_bkt) have a forwarding proof
+  (``make formal PROP=forwarding_loop``) that has not closed (its induction was still running after 4 minutes of CPU time), so it is not part of
+  ``make formal`` and CI. Their forwarding is checked in every top-level test
+  by the twin, at loop entry and exit.
+* ``make formal`` was not measured on a free 2-core machine. From the CPU
+  times of ``formal/README.rst`` it needs 28 minutes of CPU and about 15 to
+  16 minutes on 2 cores, set by the 14.5-minute stage4 task of the forwarding
+  proof, which alone makes CI's formal step about half of its 30-minute aim.
+  On the shared 8-core machine (load about 95) a full run did not finish in
+  36 minutes.
 
 Deviations and limits of the design
 -----------------------------------
