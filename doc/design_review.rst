@@ -105,7 +105,7 @@ covers the row, or says that none does yet.
      - High
      - Acceptance-order issue keeps later commands behind, the own hold is
        counted and ``I_R`` = 6. The sums are 59 and 57 cycles.
-     - ``answer_bound`` (directed worst case, longest answer 49 cycles). The formal proof is not landed yet.
+     - ``answer_bound`` (directed worst case, longest answer 49 cycles). ``make formal PROP=answer_bound`` proves the bound.
    * - 13
      - ece from a 16-bit reciprocal was off by up to 2^-13 before rounding,
        so an exact 8,000.45 came out as 7,999. The wait's error was also
