@@ -67,9 +67,12 @@ Limits of the proofs
   is right (the reference model checks that). RAM errors and the receiver
   row are left out.
 * The rate loop fields (r, m_prev, r_bkt, t_bkt) have a forwarding proof
-  (``make formal PROP=forwarding_loop``) that has not closed (its induction was still running after 4 minutes of CPU time), so it is not part of
-  ``make formal`` and CI. Their forwarding is checked in every top-level test
-  by the twin, at loop entry and exit.
+  (``make formal PROP=forwarding_loop``) whose induction does not close: it is
+  refuted in 3 steps from an unreachable state, for want of a lemma on the
+  m_prev that each operation copies at stage 4 (``formal/README.rst``). Its
+  base case passes. It is not part of ``make formal`` and CI, and the
+  forwarding of these fields is checked in every top-level test by the twin,
+  at loop entry and exit.
 * ``make formal`` was not measured on a free 2-core machine. From the CPU
   times of ``formal/README.rst`` it needs 28 minutes of CPU and about 15 to
   16 minutes on 2 cores, set by the 14.5-minute stage4 task of the forwarding
