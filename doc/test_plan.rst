@@ -428,7 +428,7 @@ Runs
 ----
 
 Every line of ``dv/tests/suite.txt`` passes in the simulator and in
-Verilator, except ``slope``, which has run in the simulator only. Beyond the suite, ``random_mix`` has passed with ``+EVENTS=20000``
+Verilator. Beyond the suite, ``random_mix`` has passed with ``+EVENTS=20000``
 on 96 further seeds at each size in the simulator and on 32 seeds at the
 default size in Verilator, and every directed test has passed from X
 (``INIT=x``) on seed 7. Measured on the suite:
