@@ -481,8 +481,8 @@ Runs
 ----
 
 Every line of ``dv/tests/suite.txt`` passes in the simulator and in
-Verilator, except that ``param_coupling``, ``zero_slack`` and ``slope`` have
-been run in the simulator only. Beyond the suite, ``random_mix`` has passed with ``+EVENTS=20000``
+Verilator, except that ``param_coupling`` and ``zero_slack`` have been run in
+the simulator only. Beyond the suite, ``random_mix`` has passed with ``+EVENTS=20000``
 on 96 further seeds at each size in the simulator and on 32 seeds at the
 default size in Verilator, and every directed test has passed from X
 (``INIT=x``) on seed 7. Measured on the suite:
