@@ -477,6 +477,34 @@ Queue against q*    +3.4 %      -0.2 %      within 25 %
 The queue meets its target and the rates do not, in the design and in the
 model alike (see :doc:`known_issues`).
 
+A second floating-point loop, ``dv/model/cs_loop_reading.py``, was written
+from sections 3 to 7 of "Congestion avoidance" and the set-up above alone,
+without the design or the loop model, and ``scripts/loop_check.py`` prints it
+beside them as the ``reading`` column. On seed 3's set-up it gives 560,750 and
+689,100 B/s (22.9 % apart) and a standing queue of 12.95 packets against
+q* = 12.03 (+7.6 %). With the slope taken as max(r_min, a_def), the reading
+before the change to r_min, it gives 17.2 % apart, where the design gave
+17.0 % and the loop model 18.3 %. So the three readings agree, and the miss
+belongs to the law on this set-up.
+
+Its options leave out one term at a time (``python3
+dv/model/cs_loop_reading.py --help``):
+
+=======================================  ===========
+Second reading                           Rates apart
+=======================================  ===========
+As written                               22.9 %
+Without the one-sided derivative         17.8 %
+Without the washout                      17.2 %
+Without both                             9.5 %
+Every term on the rate entering a step   23.1 %
+Feedback steps not held to 1 ms          22.7 %
+=======================================  ===========
+
+The derivative and the washout each widen the spread, and only without both
+does the reading meet the 10 % target. Neither is a misreading: section 5.3
+gives the derivative and section 6 the washout as the document writes them.
+
 Runs
 ----
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the floating-point loop model on the set-up of a closed-loop test, beside the design."""
+"""Run both floating-point readings of the loop on a closed-loop test's set-up, beside the design."""
 
 import argparse
 import sys
@@ -21,6 +21,15 @@ def model_figures(args):
     for sender, rate in zip(senders, rates):
         slope = sender.r_min if sender.cap_known else model.A_DEF
         q_star += 64 * slope / rate / len(rates)
+    return list(rates), queue, q_star
+
+
+def reading_figures(args):
+    sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "dv" / "model"))
+    import cs_loop_reading as reading
+
+    rates, _, queue, q_star, _ = reading.run(reading.options(), args.rtt_ms, args.capacity_bps / 8,
+                                             args.seconds, args.settle, args.size)
     return list(rates), queue, q_star
 
 
@@ -49,8 +58,9 @@ def main():
 
     try:
         rates, queue, q_star = model_figures(args)
-    except Exception as error:  # any failure of the model is a failed check
-        print(f"loop_check: the loop model did not run: {error!r}")
+        second = dict(zip(("rates", "queue", "q_star"), reading_figures(args)))
+    except Exception as error:  # any failure of either model is a failed check
+        print(f"loop_check: a loop model did not run: {error!r}")
         return 2
 
     design = {"rates": args.design_rates, "queue": args.design_queue, "q_star": args.design_q_star}
@@ -58,22 +68,27 @@ def main():
 
     print(f"loop_check: means from {args.settle:g} s to {args.seconds:g} s, "
           f"{args.capacity_bps / 1e6:g} Mbit/s, {args.size:g}-byte packets")
-    print(f"loop_check: {'figure':<26}{'design':>14}{'model':>14}   target")
+    columns = (design, model, second)
+    print(f"loop_check: {'figure':<26}{'design':>14}{'model':>14}{'reading':>14}   target")
     for index, rtt in enumerate(args.rtt_ms):
         print(f"loop_check: {f'mean rate, RTT {rtt:g} ms':<26}"
-              f"{design['rates'][index]:>14.0f}{model['rates'][index]:>14.0f}   B/s")
-    print(f"loop_check: {'rates apart':<26}{100 * spread(design['rates']):>13.1f}%"
-          f"{100 * spread(model['rates']):>13.1f}%   at most {100 * RATE_TOLERANCE:.0f} %")
-    print(f"loop_check: {'standing queue':<26}{design['queue']:>14.2f}{model['queue']:>14.2f}   packets")
-    print(f"loop_check: {'q*':<26}{design['q_star']:>14.2f}{model['q_star']:>14.2f}   packets")
-    for name, figures in (("design", design), ("model", model)):
+              + "".join(f"{c['rates'][index]:>14.0f}" for c in columns) + "   B/s")
+    print(f"loop_check: {'rates apart':<26}"
+          + "".join(f"{100 * spread(c['rates']):>13.1f}%" for c in columns)
+          + f"   at most {100 * RATE_TOLERANCE:.0f} %")
+    print(f"loop_check: {'standing queue':<26}"
+          + "".join(f"{c['queue']:>14.2f}" for c in columns) + "   packets")
+    print(f"loop_check: {'q*':<26}" + "".join(f"{c['q_star']:>14.2f}" for c in columns)
+          + "   packets")
+    for figures in columns:
         off = figures["queue"] / figures["q_star"] - 1
         figures["ok"] = (spread(figures["rates"]) <= RATE_TOLERANCE
                          and abs(off) <= QUEUE_TOLERANCE)
         figures["off"] = off
-    print(f"loop_check: {'queue against q*':<26}{100 * design['off']:>+13.1f}%"
-          f"{100 * model['off']:>+13.1f}%   within {100 * QUEUE_TOLERANCE:.0f} %")
-    print(f"loop_check: {'targets':<26}{verdict(design['ok']):>14}{verdict(model['ok']):>14}")
+    print(f"loop_check: {'queue against q*':<26}"
+          + "".join(f"{100 * c['off']:>+13.1f}%" for c in columns)
+          + f"   within {100 * QUEUE_TOLERANCE:.0f} %")
+    print(f"loop_check: {'targets':<26}" + "".join(f"{verdict(c['ok']):>14}" for c in columns))
     return 0
 
 

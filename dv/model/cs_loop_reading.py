@@ -31,7 +31,6 @@ CAP_MANT = (16384, 19484, 23170, 27554)
 
 # Test set-up
 PKT = 1000
-C_BOTTLENECK = 10e6 / 8
 C_ACCESS = 1e9 / 8
 C_CORE = 100e6 / 8
 
@@ -193,10 +192,14 @@ class Sender:
         return t + (start - self.vt) / self.r * S_NS
 
 
-def run(opts):
-    rtts = (1 * MS, 20 * MS)
+def run(opts, rtts_ms=(1.0, 20.0), capacity=10e6 / 8, seconds=30.0, settle=10.0, size=1000):
+    """Both aggregates' mean rates, the mean queue, q* and the senders."""
+    global PKT
+    PKT = size
+    rtts = tuple(rtt * MS for rtt in rtts_ms)
     senders = [Sender(opts) for _ in rtts]
     receivers = [Receiver() for _ in rtts]
+    n = len(rtts)
     events = []
     seq = 0
 
@@ -205,8 +208,9 @@ def run(opts):
         heapq.heappush(events, (t, seq, kind, args))
         seq += 1
 
-    lo, hi, end = 10 * S_NS, 30 * S_NS, 30 * S_NS
-    bytes_in = [0, 0]
+    lo, hi = settle * S_NS, seconds * S_NS
+    end = hi
+    bytes_in = [0] * n
     queue = []
     busy_until = 0.0
     q_area = 0.0
@@ -217,7 +221,7 @@ def run(opts):
     core_free = 0.0
     cap_est = 0
 
-    for i in range(2):
+    for i in range(n):
         push(0, "send", i)
 
     while events:
@@ -248,7 +252,7 @@ def run(opts):
             stamp = cap_est if backlogged else 0
             occupancy += 1
             begin = max(t, busy_until)
-            busy_until = begin + PKT / C_BOTTLENECK * S_NS
+            busy_until = begin + PKT / capacity * S_NS
             push(busy_until, "depart", i, ecn, stamp)
         elif kind == "depart":
             i, ecn, stamp = args
@@ -259,7 +263,7 @@ def run(opts):
             if backlogged:
                 drained += 1
                 if drained >= 16 and not cap_est:
-                    cap_est = cap_code(C_BOTTLENECK)
+                    cap_est = cap_code(capacity)
             begin = max(t, core_free)
             core_free = begin + PKT / C_CORE * S_NS
             push(core_free + rtts[i] / 4, "receive", i, ecn, stamp)
@@ -283,8 +287,17 @@ def run(opts):
         r_mean = s.rate_area / (hi - lo)
         a_mean = s.a_area / (hi - lo)
         qstars.append(64 * a_mean / r_mean + 64 / T_PROBE)
-    qstar = sum(qstars) / 2
+    qstar = sum(qstars) / n
     return rates, apart, q_mean, qstar, senders
+
+
+def options(**changes):
+    """The reading as written, with the named terms changed."""
+    opts = argparse.Namespace(fb_unlimited=False, same_rate=False, derivative=True,
+                              washout=True, slope_rmin=True)
+    for name, value in changes.items():
+        setattr(opts, name, value)
+    return opts
 
 
 def main():
