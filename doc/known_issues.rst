@@ -11,15 +11,20 @@ Failing tests and missed targets
 
 * ``rtt_fair`` fails. After 30 simulated seconds the aggregates with 1 ms and
   20 ms RTT run 22.9 % apart (target 10 %), the 20 ms one faster. The
-  floating-point loop model gives 23.7 % on the same set-up, so the law as the
-  algorithm document writes it misses the target here, and the design follows
-  the law. The slope is r_min (about 38,970 B/s^2 at this bottleneck) as
-  section 5.5 writes it. With the slope held at 2^16 B/s^2 or more the
-  figures were 17.0 % (design) and 18.3 % (model). In the model the one-sided
-  derivative term is the main cause: a trial run without it gives 13.1 %. The standing
-  queue meets its target (12.45 packets against q* = 12.03, +3.4 %; the model
-  gives -0.2 %). Measured by ``make test TEST=rtt_fair SEED=3``, which also
-  runs ``scripts/loop_check.py``.
+  floating-point loop model gives 23.7 % and the second reading of the law
+  (``dv/model/cs_loop_reading.py``, written from the algorithm document
+  alone) 22.9 % on the same set-up, so the law as "Congestion avoidance"
+  writes it misses the target here, and the design follows the law. The
+  slope is r_min (about 38,970 B/s^2 at this bottleneck) as section 5.5
+  writes it. With the slope at max(r_min, 2^16 B/s^2), the earlier reading,
+  the figures were 17.0 % (design), 18.3 % (loop model) and 17.2 % (second
+  reading). The terms that cause the spread are the one-sided derivative of
+  section 5.3 and the washout of section 6: the second reading gives 17.8 %
+  without the derivative, 17.2 % without the washout and 9.5 % without both
+  (:doc:`test_plan`, "Closed loop"). The standing queue meets its target
+  (12.45 packets against q* = 12.03, +3.4 %; the loop model gives -0.2 % and
+  the second reading +7.6 %). Measured by ``make test TEST=rtt_fair SEED=3``,
+  which also runs ``scripts/loop_check.py``.
 * Timing at 400 MHz is not met on the netlist as written. ``make synth``
   reports a worst slack of -306.2 ps and a total of -56.5 ns at the slow
   corner, while its layout estimate gives +61.9 ps. Two rounds of RTL work
