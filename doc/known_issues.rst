@@ -43,10 +43,14 @@ Not built yet
 * ``make pnr`` has not passed. Its steps run at 512 aggregates and 2,048
   flows (``pnr/README.rst``), and the first run got through synthesis,
   placement, the clock tree and global routing (then setup +112.7 ps and hold
-  +8.6 ps, the worse of both corners on estimated wires). Detailed routing,
-  the corner timing of the routed layout and the equivalence of the routed
-  netlist had not finished on the shared machine, so router DRC, unrouted
-  nets and the routed WC and BC slacks are not known. The gate-level ``smoke_send`` and the from-X reset
+  +8.6 ps, the worse of both corners on estimated wires). Detailed routing
+  was stopped in its ninth iteration with 10,603 violations left (down from
+  44,674 and nearly flat), 9,578 of them metal spacing on M4, where the
+  register-file macros have their pins. The corner timing of the routed layout and the
+  equivalence of the routed netlist were not run, so the final router DRC,
+  unrouted nets and the routed WC and BC slacks are not known. The next
+  attempt should give the macros more room (a wider halo or a lower
+  utilization) before anything else. The gate-level ``smoke_send`` and the from-X reset
   check pass on the synthesized netlist.
 * The equivalence checker gave no answer on the whole synthesized
   ``cs_top_layout`` (247,234 cells) within its 3,600 s budget. A proof of the
