@@ -60,6 +60,6 @@ eq_run = cd $(1) && { status=0; eqcheck --config job.yaml > eq.log 2>&1 || statu
 # $(call gate_sim,FILES,TOP,LOG,SEED,PLUSARGS), exit code in LOG.rc
 ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-gate_sim = { status=0; poppy sim --timescale 1ns/1ps --threads 1 --cache $(POPPY_CACHE) -nospecify \
+gate_sim = { mkdir -p $(POPPY_CACHE); status=0; poppy sim --timescale 1ns/1ps --threads 1 --cache $(POPPY_CACHE) -nospecify \
   $(addprefix -v ,$(ASAP7_CELL_MODELS)) $(1) --top $(2) --seed $(4) $(5) > $(3) 2>&1 || status=$$?; \
   echo $$status > $(3).rc; tail -n 5 $(3); exit $$status; }
