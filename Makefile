@@ -195,12 +195,12 @@ pnr-eq:
 
 # One top-level test on the synthesized netlist, from X
 pnr-gate-test:
-	mkdir -p $(PNR_GATE_DIR) $(POPPY_CACHE)
+	mkdir -p $(PNR_GATE_DIR)
 	$(call gate_sim,$(PNR_GATE_FILES) -f $(TB_F) dv/tb/cs_tb_gate_dut.sv +define+CS_TB_NETLIST,tb_top,$(PNR_GATE_DIR)/test.log,$(SEED),+TEST=$(PNR_GATE_TEST) +SEED=$(SEED))
 
 # Every control output known after reset, from X
 pnr-reset-x:
-	mkdir -p $(PNR_GATE_DIR) $(POPPY_CACHE)
+	mkdir -p $(PNR_GATE_DIR)
 	$(call gate_sim,$(PNR_GATE_FILES) dv/netlist/tb_reset_x.sv,tb_reset_x,$(PNR_GATE_DIR)/reset_x.log,$(SEED),)
 
 # Deliberate one-line RTL faults of dv/mutants/mutants.tsv, each run against its
