@@ -146,9 +146,8 @@ mutants:
 # Formal proofs at the formal size (8 aggregates, 16 flows), see formal/README.rst.
 # Up to JOBS proofs run side by side, longest first, each stopped after
 # FORMAL_TIMEOUT seconds. Each must end in PASS: a failed, undecided, timed-out
-# or crashed proof fails the target. forwarding_loop is left out, see
-# formal/README.rst.
-FORMAL_PROPS := forwarding pacer_order queues answer_bound rate_bounds
+# or crashed proof fails the target.
+FORMAL_PROPS := forwarding forwarding_loop pacer_order queues answer_bound rate_bounds
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 3600
 

@@ -66,17 +66,10 @@ Limits of the proofs
   serial state and applies the unit's own update to it, not that the update
   is right (the reference model checks that). RAM errors and the receiver
   row are left out.
-* The rate loop fields (r, m_prev, r_bkt, t_bkt) have a forwarding proof
-  (``make formal PROP=forwarding_loop``) whose induction does not close: it is
-  refuted in 3 steps from an unreachable state, for want of a lemma on the
-  m_prev that each operation copies at stage 4 (``formal/README.rst``). Its
-  base case passes. It is not part of ``make formal`` and CI, and the
-  forwarding of these fields is checked in every top-level test by the twin,
-  at loop entry and exit.
 * ``make formal`` was not measured on a free 2-core machine. From the CPU
-  times of ``formal/README.rst`` it needs 28 minutes of CPU and about 15 to
-  16 minutes on 2 cores, set by the 14.5-minute stage4 task of the forwarding
-  proof, which alone makes CI's formal step about half of its 30-minute aim.
+  times of ``formal/README.rst`` it needs 33 minutes of CPU and about 17 to
+  18 minutes on 2 cores, set by the 14.5-minute stage4 task of the forwarding
+  proof, so CI's formal step takes more than half of its 30-minute aim.
   On the shared 8-core machine (load about 95) a full run did not finish in
   36 minutes.
 

@@ -491,6 +491,8 @@ module fv_forwarding
   logic     newer_line;
   logic     newer_history;
   logic     near;
+  logic     found;
+  cs_srow_t carried;
   cs_srow_t expected_carried;
 
   always_comb begin
@@ -513,27 +515,44 @@ module fv_forwarding
 
       // An operation in stages 5 to 9 carries its merged r, r_bkt and t_bkt,
       // which are the shadow's while no older operation of the aggregate has
-      // left stage 9 since its merge. m_prev came with the signal word at
-      // stage 4 from the nearest older operation, which is the shadow's too
-      // unless a CTX_OPEN ahead cleared it. An open carries its fresh row.
+      // left stage 9 since its merge. An open carries its fresh row.
       for (int p = S_VIEW_LO; p <= S_LOOP_LAST; p++) begin
         if (touched(stage_valid[p], stage_op[p]) && stage_ctx[p] == watch_q) begin
           near = 1'b0;
           for (int k = 1; k <= S_FWD_SEND; k++) begin
             if (p + k >= S_VINC && stage_record[p].match_send[k]) near = 1'b1;
           end
+          carried = group(stage_record[p].srow);
+          carried.sig.m_prev = '0;
           expected_carried = shadow_q;
-          for (int q = p + 1; q <= S_LOOP_LAST; q++) begin
-            if (touched(stage_valid[q], stage_op[q]) && stage_ctx[q] == watch_q
-                && stage_op[q] == SOP_OPEN) begin
-              expected_carried.sig.m_prev = '0;
-            end
-          end
+          expected_carried.sig.m_prev = '0;
           if (stage_op[p] == SOP_OPEN) begin
             assert (group(stage_record[p].srow) == apply_loop(shadow_q, stage_record[p], params_i));
           end else if (!near) begin
-            assert (group(stage_record[p].srow) == expected_carried);
+            assert (carried == expected_carried);
           end
+        end
+      end
+
+      // m_prev came with the signal word at stage 4: from the merged row when
+      // no older operation of the aggregate was in flight, else from the
+      // nearest one, as its record while it was in stages 5 to 9 and as its
+      // final row once it had left them
+      for (int p = S_VIEW_LO; p <= S_LOOP_LAST; p++) begin
+        if (touched(stage_valid[p], stage_op[p]) && stage_ctx[p] == watch_q
+            && stage_op[p] != SOP_OPEN) begin
+          found = 1'b0;
+          for (int k = 1; k <= S_FWD_SEND; k++) begin
+            if (!found && stage_record[p].match_send[k]) begin
+              found = 1'b1;
+              if (p + k <= S_LOOP_LAST) begin
+                assert (stage_record[p].srow.sig.m_prev == stage_record[p+k].srow.sig.m_prev);
+              end else if (S_COEF + k >= S_VINC) begin
+                assert (stage_record[p].srow.sig.m_prev == line_row_q[p+k].sig.m_prev);
+              end
+            end
+          end
+          if (!found) assert (stage_record[p].srow.sig.m_prev == shadow_q.sig.m_prev);
         end
       end
 

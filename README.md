@@ -88,7 +88,7 @@ requirements. Misses are listed in `doc/known_issues.rst`.
 | Same, layout estimate of synthesis | | +61.9 ps | `make synth` |
 | Size at 4,096 aggregates and 16,384 flows | | 278,229 cells, 52,734 flops, 1,184 register-file macros, 368,298 um2 | `make synth` |
 | Mutants | 30 one-line faults, at most two waived | 28 killed, 2 waived | `make mutants` |
-| Proofs at 8 aggregates and 16 flows | queues, answer bound, pacer_order, rate bounds, forwarding | all five proven by k-induction and run in CI, except the rate-loop task of forwarding (see `doc/known_issues.rst`), scope and depth in `formal/README.rst` | `make formal` |
+| Proofs at 8 aggregates and 16 flows | queues, answer bound, pacer_order, rate bounds, forwarding | all five proven by k-induction and run in CI, scope and depth in `formal/README.rst` | `make formal` |
 
 `make test` runs 58 unit and top-level tests and the closed loop, which is
 listed as a known issue. No layout has been run yet.
