@@ -29,14 +29,19 @@ module fv_forwarding
   // ---------------------------------------------------------------------------
 
   // The row with every field outside the stage-4 group cleared. m_prev travels
-  // in the signal word but belongs to the rate loop.
+  // in the signal word but belongs to the rate loop, and the high bits of V
+  // to the pacer. The epoch is taken from a stamp counter shared by every
+  // aggregate, which this harness does not model, so it is left out too.
   function automatic cs_srow_t group(cs_srow_t row);
     cs_srow_t kept;
     kept            = '0;
     kept.cfg        = row.cfg;
     kept.cfg_copy   = row.cfg_copy;
+    kept.cfg.epoch  = '0;
+    kept.cfg_copy.epoch = '0;
     kept.sig        = row.sig;
     kept.sig.m_prev = '0;
+    kept.sig.vt_high = '0;
     kept.r_min      = row.r_min;
     kept.t_fb       = row.t_fb;
     kept.t_loc      = row.t_loc;
@@ -87,7 +92,7 @@ module fv_forwarding
       result.row.cfg.open  = 1'b1;
       result.row.cfg.mode  = issue.mode;
       result.row.cfg.port  = issue.port;
-      result.row.cfg.epoch = stored.cfg.epoch + 1'b1;
+      result.row.cfg.epoch = '0;
       result.row.cfg_copy  = result.row.cfg;
       result.row.r_min     = RATE_W'(params.r_min_def) << RATE_FRAC_W;
     end

@@ -80,11 +80,11 @@ module fv_pacer_order
   end
 
   // Operations as the rate unit hands them on. A flow row is read only by
-  // sends, joins and scrubs, and we leave out double-bit errors in flow rows
+  // sends, joins, scrubs and opens (the row an open visits), and we leave out double-bit errors in flow rows
   // (a lost last deadline restarts at zero, a listed limitation).
   logic touch;
 
-  assign touch = in_valid_i && in_op_i.issue.op inside {SOP_SEND, SOP_JOIN, SOP_SCRUB};
+  assign touch = in_valid_i && in_op_i.issue.op inside {SOP_SEND, SOP_JOIN, SOP_SCRUB, SOP_OPEN};
 
   always_comb begin
     if (rst_ni && in_valid_i) begin
@@ -225,7 +225,7 @@ module fv_pacer_order
       end
       for (int j = 1; j <= TRAIL; j++) begin
         assert (trail_touch_q[j] == (trail_valid_q[j]
-            && trail_op_q[j] inside {SOP_SEND, SOP_JOIN, SOP_SCRUB}));
+            && trail_op_q[j] inside {SOP_SEND, SOP_JOIN, SOP_SCRUB, SOP_OPEN}));
         if (trail_touch_q[j]) assert (32'(trail_flow_q[j]) < NUM_FLOW);
       end
       for (int j = 1; j <= S_FWD_FLOW; j++) begin

@@ -99,7 +99,9 @@ module cs_ctxmem
   logic [ CTX_ADDR_W-1:0] scrub_send_q;
   logic [FLOW_ADDR_W-1:0] scrub_flow_q;
   logic [ CTX_ADDR_W-1:0] scrub_recv_q;
+  logic [FLOW_ADDR_W-1:0] visit_flow_q;
   logic                   s_scrub_issue;
+  logic                   s_open_issue;
   logic                   r_scrub_issue;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -119,6 +121,7 @@ module cs_ctxmem
 
   assign s_scrub_issue = s_valid_i && s_issue_i.op == SOP_SCRUB;
   assign r_scrub_issue = r_valid_i && r_issue_i.op == ROP_SCRUB;
+  assign s_open_issue  = s_valid_i && s_issue_i.op == SOP_OPEN;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,10 +143,21 @@ module cs_ctxmem
   assign scrub_flow_idx_o = FLOW_W'(scrub_flow_q);
   assign scrub_recv_idx_o = CTX_W'(scrub_recv_q);
 
+  // Every CTX_OPEN also visits one flow row, in turn, so that the pacer can
+  // retire a finish tag whose epoch stamp has grown old.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      visit_flow_q <= '0;
+    end else if (s_open_issue) begin
+      visit_flow_q <= (visit_flow_q == FLOW_ADDR_W'(NUM_FLOW - 1)) ? '0 : visit_flow_q + 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // S lane
   // ---------------------------------------------------------------------------
 
+  cs_s_issue_t                              s_issue_in;
   s_track_t                                 s_track_in;
   s_track_t    [   S_WB_FLOW:1]             s_track_q;
   logic        [     S_MERGE:1]             s_valid_q;
@@ -177,11 +191,18 @@ module cs_ctxmem
   cs_frow_t                                 flow_merged;
   cs_s_mem_t                                s_mem;
 
+  // An open carries the flow row it visits from here on
+  always_comb begin
+    s_issue_in = s_issue_i;
+    if (s_issue_i.op == SOP_OPEN) s_issue_in.flow = FLOW_W'(visit_flow_q);
+  end
+
   // Which rows an operation takes part in
   assign s_track_in.send = s_valid_i && !(s_issue_i.op inside {SOP_NONE, SOP_SKIP});
   assign s_track_in.ctx = s_issue_i.ctx;
-  assign s_track_in.flow = s_valid_i && (s_issue_i.op inside {SOP_SEND, SOP_JOIN, SOP_SCRUB});
-  assign s_track_in.flow_idx = s_issue_i.flow;
+  assign s_track_in.flow = s_valid_i
+      && (s_issue_i.op inside {SOP_SEND, SOP_JOIN, SOP_SCRUB, SOP_OPEN});
+  assign s_track_in.flow_idx = s_issue_in.flow;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -194,7 +215,7 @@ module cs_ctxmem
   end
 
   always_ff @(posedge clk_i) begin
-    s_issue_q <= {s_issue_q[S_MERGE-1:1], s_issue_i};
+    s_issue_q <= {s_issue_q[S_MERGE-1:1], s_issue_in};
   end
 
   cs_ctxmem_store #(
@@ -229,7 +250,7 @@ module cs_ctxmem
       .init_we_i   (!init_done_q && sweep_row_q < SWEEP_W'(NUM_FLOW)),
       .init_addr_i (FLOW_ADDR_W'(sweep_row_q)),
       .re_i        (s_track_in.flow),
-      .raddr_i     (FLOW_ADDR_W'(s_issue_i.flow)),
+      .raddr_i     (FLOW_ADDR_W'(s_issue_in.flow)),
       .ram_row_o   (flow_ram_row),
       .sbe_o       (flow_sbe),
       .dbe_o       (flow_dbe),
@@ -278,15 +299,15 @@ module cs_ctxmem
     end else if (cfg_lost) begin
       send_merged = '0;
     end else if (send_poison) begin
-      send_merged             = '0;
-      send_merged.cfg         = cfg_good;
-      send_merged.cfg.epoch   = cfg_good.epoch + 1'b1;
-      send_merged.cfg.seeded  = 1'b0;
-      send_merged.cfg_copy    = send_merged.cfg;
-      send_merged.sig.ss_done = 1'b1;
-      send_merged.r           = {params_i.r_min_def, RATE_FRAC_W'(0)};
-      send_merged.r_min       = {params_i.r_min_def, RATE_FRAC_W'(0)};
-      send_merged.r_bkt       = {params_i.r_min_def, RATE_FRAC_W'(0)};
+      send_merged                   = '0;
+      send_merged.cfg               = cfg_good;
+      send_merged.cfg.epoch.poisons = cfg_good.epoch.poisons + 1'b1;
+      send_merged.cfg.seeded        = 1'b0;
+      send_merged.cfg_copy          = send_merged.cfg;
+      send_merged.sig.ss_done       = 1'b1;
+      send_merged.r                 = {params_i.r_min_def, RATE_FRAC_W'(0)};
+      send_merged.r_min             = {params_i.r_min_def, RATE_FRAC_W'(0)};
+      send_merged.r_bkt             = {params_i.r_min_def, RATE_FRAC_W'(0)};
     end else if (!send_superseded && (send_dbe[WORD_CFG] || send_dbe[WORD_CFG_COPY])) begin
       send_merged.cfg      = cfg_good;
       send_merged.cfg_copy = cfg_good;
@@ -524,8 +545,8 @@ module cs_ctxmem
   if (NUM_FLOW < 2 ** FLOW_W) begin : g_flow_range
     flow_index_range_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        s_track_in.flow |-> s_issue_i.flow < FLOW_W'(NUM_FLOW))
-    else $error("flow row %0d out of range", $sampled(s_issue_i.flow));
+        s_track_in.flow |-> s_issue_in.flow < FLOW_W'(NUM_FLOW))
+    else $error("flow row %0d out of range", $sampled(s_issue_in.flow));
   end
 
   scrub_rows_a :
@@ -564,7 +585,8 @@ module cs_ctxmem
 
   flow_match_needs_flow_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s_valid_o && !(s_issue_o.op inside {SOP_SEND, SOP_JOIN, SOP_SCRUB}) |-> s_match_flow_o == '0)
+      s_valid_o && !(s_issue_o.op inside {SOP_SEND, SOP_JOIN, SOP_SCRUB, SOP_OPEN})
+      |-> s_match_flow_o == '0)
   else $error("flow match flags on an operation without a flow row");
 
   repair_exclusive_a :

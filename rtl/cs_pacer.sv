@@ -7,11 +7,8 @@
 module cs_pacer
   import cs_pkg::*;
 #(
-    // Sizes do not change the pacer. The parameter keeps the port list of
-    // the send-lane units alike.
-    /* verilator lint_off UNUSEDPARAM */
+    // Only the stamp width is read here.
     parameter cs_cfg_t CFG = CS_CFG_DEFAULT
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                               clk_i,
     // The assertions' disable iff reads as a synchronous use to the linter.
@@ -85,13 +82,6 @@ module cs_pacer
 
   function automatic logic [S_FWD_FLOW:1] nearest_flow(logic [S_FWD_FLOW:1] match);
     return match & (~match + 1'b1);
-  endfunction
-
-  // F is ahead of V when (F - V) mod 2^64 is below 2^63
-  function automatic logic ahead(logic [VT_W-1:0] finish, logic [VT_W-1:0] vt);
-    logic [VT_W-1:0] difference;
-    difference = finish - vt;
-    return !difference[VT_W-1];
   endfunction
 
   // Late stages carry only what the wait, the clamp and the answers need
@@ -234,6 +224,21 @@ module cs_pacer
 
   assign vt_old = (vt_pick != '0) ? vt_forward : op12_q.srow.vt;
 
+  // The high bits of V have their home at stage 13. Only the idle branch
+  // reads them here, and no send of the same aggregate sits at position 13
+  // then, so position 13 already holds the final value.
+  logic [VT_HIGH_W-1:0] vt_high_forward;
+  logic [VT_HIGH_W-1:0] vt_high_old;
+
+  always_comb begin
+    vt_high_forward = '0;
+    for (int k = 1; k <= S_FWD_SEND; k++) begin
+      vt_high_forward |= send_view_i[S_VHOME+k].sig.vt_high & {VT_HIGH_W{vt_pick[k]}};
+    end
+  end
+
+  assign vt_high_old = (vt_pick != '0) ? vt_high_forward : op12_q.srow.sig.vt_high;
+
   // The idle branch reads the flow's F one stage before its home. Positions
   // 14 and up are final. The operation at position 13 can only be a FLOW_JOIN
   // or a send of another aggregate, because a same-aggregate send that old
@@ -246,9 +251,12 @@ module cs_pacer
   cs_frow_t idle_row;
   /* verilator lint_on UNUSEDSIGNAL */
   logic joined_ahead;
+  logic idle_stamp_old;
+  logic retired_ahead;
   logic finish_valid;
   logic finish_ahead;
   logic [VT_W-1:0] finish;
+  logic [VT_EXT_W-1:0] finish_ext;
   logic [VT_W-1:0] past_margin;
   logic [VT_W-1:0] plain_vt;
   logic [VT_W-1:0] credit_vt;
@@ -268,11 +276,18 @@ module cs_pacer
   assign idle_row = (idle_pick != '0) ? cs_frow_t'(idle_forward) : op12_q.frow;
   assign joined_ahead = op12_q.match_flow[1] && valid_q[S_FHOME]
       && op13_q.issue.op == SOP_JOIN && op13_q.srow.cfg.open;
-  assign finish_valid = !joined_ahead && idle_row.binding.bound && !idle_row.binding.lost
-      && idle_row.binding.ctx == op12_q.issue.ctx
+  // An open at position 13 visits this flow row and may retire its tag
+  assign idle_stamp_old = cs_stamp_old(
+      op13_q.srow.cfg.epoch.stamp, idle_row.binding.epoch.stamp, CFG.stamp_w
+  );
+  assign retired_ahead = op12_q.match_flow[1] && valid_q[S_FHOME] && op13_q.issue.op == SOP_OPEN
+      && idle_row.binding.bound && !idle_row.binding.lost && idle_stamp_old;
+  assign finish_valid = !joined_ahead && !retired_ahead && idle_row.binding.bound
+      && !idle_row.binding.lost && idle_row.binding.ctx == op12_q.issue.ctx
       && idle_row.binding.epoch == op12_q.srow.cfg.epoch;
   assign finish = idle_row.finish;
-  assign finish_ahead = finish_valid && ahead(finish, vt_old);
+  assign finish_ext = {idle_row.binding.finish_high, finish};
+  assign finish_ahead = finish_valid && cs_ahead(finish_ext, {vt_high_old, vt_old});
 
   // Candidates, formed in parallel
   assign past_margin = finish - vt_old - margin_q;
@@ -305,6 +320,15 @@ module cs_pacer
     end
   end
 
+  // V before this operation, for the carry into the high bits at stage 13
+  logic [VT_W-1:0] vt_before_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[S_VHOME]) begin
+      vt_before_q <= vt_old;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Stage 13: home of F and the binding, sender row written back
   // ---------------------------------------------------------------------------
@@ -313,9 +337,16 @@ module cs_pacer
   logic [FROW_W-1:0] flow_forward;
   cs_frow_t flow_old;
   logic [VT_W-1:0] vt;
-  logic [VT_W-1:0] tag;
-  logic [VT_W-1:0] tag_lead;
+  logic [S_FWD_SEND:1] vt_high_pick;
+  logic [VT_HIGH_W-1:0] vt_high_forward13;
+  logic [VT_HIGH_W-1:0] vt_high;
+  logic [VT_EXT_W-1:0] vt_ext;
+  logic [VT_EXT_W-1:0] tag;
+  logic [VT_EXT_W-1:0] tag_lead;
+  logic [VT_EXT_W-1:0] finish_new;
+  logic tag_ahead;
   logic tag_valid;
+  logic visit_retire;
   logic bound_here;
   logic claim;
   logic is_send;
@@ -339,6 +370,30 @@ module cs_pacer
 
   assign flow_old = (flow_pick != '0) ? cs_frow_t'(flow_forward) : op13_q.frow;
   assign vt = op13_q.srow.vt;
+
+  // High bits of V: taken from the nearest older operation of the aggregate,
+  // plus the carry of this operation's own V step. An open starts from zero.
+  assign vt_high_pick = nearest_send(op13_q.match_send);
+
+  always_comb begin
+    vt_high_forward13 = '0;
+    for (int k = 1; k <= S_FWD_SEND; k++) begin
+      vt_high_forward13 |= send_view_i[S_FHOME+k].sig.vt_high & {VT_HIGH_W{vt_high_pick[k]}};
+    end
+  end
+
+  always_comb begin
+    if (op13_q.issue.op == SOP_OPEN) vt_high = '0;
+    else if (vt_high_pick != '0) vt_high = vt_high_forward13 + VT_HIGH_W'(vt < vt_before_q);
+    else vt_high = op13_q.srow.sig.vt_high + VT_HIGH_W'(vt < vt_before_q);
+  end
+
+  assign vt_ext = {vt_high, vt};
+
+  // A visit by an open retires a live tag whose stamp has grown old
+  assign visit_retire = flow_old.binding.bound && !flow_old.binding.lost && cs_stamp_old(
+      config_now.epoch.stamp, flow_old.binding.epoch.stamp, CFG.stamp_w
+  );
   assign config_now = op13_q.srow.cfg;
   assign is_send = op13_q.issue.op == SOP_SEND;
   assign open_send = is_send && op13_q.status == ST_OK;
@@ -346,9 +401,11 @@ module cs_pacer
   assign claim = !flow_old.binding.bound && flow_old.binding.lost;
   assign tag_valid = bound_here && !flow_old.binding.lost
       && flow_old.binding.epoch == config_now.epoch;
-  assign tag = tag_valid ? flow_old.finish : vt;
-  assign tag_lead = tag - vt;
+  assign tag = tag_valid ? {flow_old.binding.finish_high, flow_old.finish} : vt_ext;
+  assign tag_lead = tag - vt_ext;
+  assign tag_ahead = tag_lead[VT_EXT_W-1:VT_W-1] == '0;
   assign bytes_scaled = VT_W'(op13_q.issue.bytes) << BYTE_FRAC_W;
+  assign finish_new = (tag_ahead ? tag : vt_ext) + VT_EXT_W'(bytes_scaled);
 
   always_comb begin
     binding_new = '0;
@@ -377,20 +434,23 @@ module cs_pacer
     end else if (open_send && op13_q.advance) begin
       late13.paced = 1'b1;
       late13.frow.binding = binding_new;
-      if (!tag_lead[VT_W-1]) begin
-        late13.frow.finish = tag + bytes_scaled;
-      end else begin
-        late13.frow.finish = vt + bytes_scaled;
-      end
+      late13.frow.binding.finish_high = finish_new[VT_EXT_W-1:VT_W];
+      late13.frow.finish = finish_new[VT_W-1:0];
     end
 
     if (op13_q.issue.op == SOP_JOIN) begin
       if (config_now.open) begin
         late13.frow.binding = binding_new;
-        late13.frow.finish  = vt;
+        late13.frow.binding.finish_high = vt_high;
+        late13.frow.finish = vt;
       end else begin
         late13.done.status = CST_NOT_OPEN;
       end
+    end
+
+    // Sweep visit of an open
+    if (op13_q.issue.op == SOP_OPEN && visit_retire) begin
+      late13.frow.binding.lost = 1'b1;
     end
 
     // Command results
@@ -427,7 +487,7 @@ module cs_pacer
   logic [VT_W-1:0] lead;
   logic [VT_W-1:0] lead_q;
 
-  assign lead = (late13.paced && !tag_lead[VT_W-1]) ? tag_lead : '0;
+  assign lead = (late13.paced && tag_ahead) ? tag_lead[VT_W-1:0] : '0;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[S_FHOME]) begin
@@ -438,7 +498,10 @@ module cs_pacer
 
   assign wb_send_valid_o = valid_q[S_WB_SEND] && !(op13_q.issue.op inside {SOP_SKIP, SOP_NONE});
   assign wb_send_ctx_o   = op13_q.issue.ctx;
-  assign wb_send_row_o   = op13_q.srow;
+  always_comb begin
+    wb_send_row_o = op13_q.srow;
+    wb_send_row_o.sig.vt_high = vt_high;
+  end
 
   // ---------------------------------------------------------------------------
   // Stage 14: normalize the lead, fold 10^9 into 1/r'
@@ -628,7 +691,8 @@ module cs_pacer
   assign send_rsp_o.deadline_ns = last.deadline;
   assign send_rsp_o.first_hop_mark = last.first_hop_mark;
 
-  assign wb_flow_valid_o = valid_q[S_WB_FLOW] && (last.op inside {SOP_SEND, SOP_JOIN, SOP_SCRUB});
+  assign wb_flow_valid_o = valid_q[S_WB_FLOW]
+      && (last.op inside {SOP_SEND, SOP_JOIN, SOP_SCRUB, SOP_OPEN});
   assign wb_flow_idx_o = last.flow;
   assign wb_flow_row_o = last.frow;
 

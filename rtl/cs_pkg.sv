@@ -12,6 +12,7 @@ package cs_pkg;
     int unsigned queue_depth;
     int unsigned scrub_guard;
     int unsigned log_depth;
+    int unsigned stamp_w;
   } cs_cfg_t;
 
   localparam cs_cfg_t CS_CFG_DEFAULT = '{
@@ -20,7 +21,8 @@ package cs_pkg;
       num_port: 8,
       queue_depth: 4,
       scrub_guard: 65536,
-      log_depth: 32
+      log_depth: 32,
+      stamp_w: 24
   };
 
   localparam cs_cfg_t CS_CFG_FORMAL = '{
@@ -29,7 +31,8 @@ package cs_pkg;
       num_port: 8,
       queue_depth: 4,
       scrub_guard: 64,
-      log_depth: 4
+      log_depth: 4,
+      stamp_w: 7
   };
 
   localparam cs_cfg_t CS_CFG_LAYOUT = '{
@@ -38,7 +41,8 @@ package cs_pkg;
       num_port: 8,
       queue_depth: 4,
       scrub_guard: 65536,
-      log_depth: 32
+      log_depth: 32,
+      stamp_w: 24
   };
 
   // ---------------------------------------------------------------------------
@@ -58,7 +62,9 @@ package cs_pkg;
   localparam int unsigned ECE_MAX = 8160;
   localparam int unsigned QUEUED_W = 16;
   localparam int unsigned DRAIN_W = 48;
-  localparam int unsigned EPOCH_W = 8;
+  localparam int unsigned STAMP_W = 24;  // widest open stamp, cs_cfg_t.stamp_w
+  localparam int unsigned POISON_W = 8;
+  localparam int unsigned EPOCH_W = STAMP_W + POISON_W;
 
   // Rate: unsigned 38.16 fixed point in bytes per second
   localparam int unsigned RATE_INT_W = 38;
@@ -68,6 +74,10 @@ package cs_pkg;
   // Virtual time and finish tags: unsigned 56.8 fixed point in bytes, modulo 2^64
   localparam int unsigned VT_FRAC_W = 8;
   localparam int unsigned VT_W = 64;
+  // Bits of V and F above VT_W, kept apart in the rows. With them the two never
+  // wrap within the 2^64 ns time range.
+  localparam int unsigned VT_HIGH_W = 18;
+  localparam int unsigned VT_EXT_W = VT_W + VT_HIGH_W;
 
   // Receiver window and integral
   localparam int unsigned WIN_W = 33;
@@ -307,11 +317,18 @@ package cs_pkg;
   // own (72,64) SECDED code. Word 0 sits in the low bits of the packed row.
   // ---------------------------------------------------------------------------
 
+  // Epoch of an aggregate: the stamp of its last open or renewal and the
+  // poisons since then
+  typedef struct packed {
+    logic [STAMP_W-1:0]  stamp;
+    logic [POISON_W-1:0] poisons;
+  } cs_epoch_t;
+
   // Sender configuration word, stored twice
   typedef struct packed {
-    logic [48:0]        spare;
+    logic [48-EPOCH_W+8:0] spare;
     logic               seeded;  // timestamps hold real times
-    logic [EPOCH_W-1:0] epoch;
+    cs_epoch_t          epoch;
     logic [PORT_W-1:0]  port;
     cs_mode_e           mode;
     logic               open;
@@ -319,7 +336,8 @@ package cs_pkg;
 
   // Sender signal word
   typedef struct packed {
-    logic [20:0]       spare;
+    logic [20-VT_HIGH_W:0] spare;
+    logic [VT_HIGH_W-1:0] vt_high;  // V above bit 63
     logic              ss_done;
     logic [ECE_W-1:0]  tx_ece;
     logic [ECE_W-1:0]  m_prev;
@@ -350,10 +368,10 @@ package cs_pkg;
   localparam int unsigned SROW_W = SROW_WORDS * WORD_W;
 
   typedef struct packed {
-    logic [41:0]        spare;
+    logic [VT_HIGH_W-1:0] finish_high;  // F above bit 63
     logic               lost;   // F reads as V at the next send; with bound = 0 the send also takes the binding
     logic               bound;
-    logic [EPOCH_W-1:0] epoch;
+    cs_epoch_t          epoch;
     logic [CTX_W-1:0]   ctx;
   } cs_fbind_t;
 
@@ -531,6 +549,30 @@ package cs_pkg;
   function automatic logic [T_W-1:0] cs_elapsed(input logic [T_W-1:0] t_now,
                                                 input logic [T_W-1:0] t_then);
     return (t_now >= t_then) ? t_now - t_then : '0;
+  endfunction
+
+  // A stamp reads as old once the counter is half its range past it
+  function automatic logic cs_stamp_old(input logic [STAMP_W-1:0] stamp_now,
+                                        input logic [STAMP_W-1:0] stamp,
+                                        input int unsigned width);
+    logic [STAMP_W-1:0] age;
+    age = stamp_now - stamp;
+    return age[width-1];
+  endfunction
+
+  function automatic logic [STAMP_W-1:0] cs_stamp_next(input logic [STAMP_W-1:0] stamp,
+                                                       input int unsigned width);
+    logic [STAMP_W-1:0] mask;
+    mask = STAMP_W'((64'd1 << width) - 1);
+    return (stamp + 1'b1) & mask;
+  endfunction
+
+  // F is ahead of V when F - V, on the extended values, lies in [0, 2^63)
+  function automatic logic cs_ahead(input logic [VT_EXT_W-1:0] finish,
+                                    input logic [VT_EXT_W-1:0] vt);
+    logic [VT_EXT_W-1:0] difference;
+    difference = finish - vt;
+    return difference < (VT_EXT_W'(1) << (VT_W - 1));
   endfunction
 
   // Quarter-log2 mantissas, round(2^14 * 2^(k/4))

@@ -7,11 +7,8 @@
 module cs_rate
   import cs_pkg::*;
 #(
-    // Sizes do not change the rate law. The parameter keeps the port list of
-    // the send-lane units alike.
-    /* verilator lint_off UNUSEDPARAM */
+    // Only the stamp width is read here.
     parameter cs_cfg_t CFG = CS_CFG_DEFAULT
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                                clk_i,
     // The assertions' disable iff reads as a synchronous use to the linter.
@@ -147,6 +144,35 @@ module cs_rate
   /* verilator lint_on UNUSEDSIGNAL */
   cs_scfg_t open_cfg;
   cs_s_op_t recorded;
+
+  // Epoch stamps: one counter for the whole engine, stepped by every open and
+  // every renewal. An open aggregate whose stamp has grown old, or whose
+  // poison count has wrapped, takes a fresh stamp before its flows can bind
+  // to the old one again. A scrub renews only after a poison, so that it
+  // writes an intact row back unchanged.
+  logic [STAMP_W-1:0] stamp_q;
+  logic [STAMP_W-1:0] stamp_fresh;
+  logic stamp_old;
+  logic stamp_aged;
+  logic poisons_wrapped;
+  logic renew;
+  logic stamp_take;
+
+  assign stamp_fresh = cs_stamp_next(stamp_q, CFG.stamp_w);
+  assign stamp_old = cs_stamp_old(stamp_q, held.cfg.epoch.stamp, CFG.stamp_w);
+  assign stamp_aged = in_issue_i.op != SOP_SCRUB && stamp_old;
+  assign poisons_wrapped = in_mem_i.send_poison && held.cfg.epoch.poisons == '0;
+  assign renew = !(in_issue_i.op inside {SOP_NONE, SOP_SKIP, SOP_OPEN}) && held.cfg.open
+      && (stamp_aged || poisons_wrapped);
+  assign stamp_take = in_valid_i && (in_issue_i.op == SOP_OPEN || renew);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_q <= '0;
+    end else if (stamp_take) begin
+      stamp_q <= stamp_fresh;
+    end
+  end
   logic [T_W-1:0] recorded_dt;
   logic recorded_idle;
 
@@ -188,13 +214,17 @@ module cs_rate
     open_cfg.open = 1'b1;
     open_cfg.mode = in_issue_i.mode;
     open_cfg.port = in_issue_i.port;
-    open_cfg.epoch = held.cfg.epoch + 1'b1;
+    open_cfg.epoch.stamp = stamp_fresh;
   end
 
   always_comb begin
     recorded = '0;
     recorded.issue = in_issue_i;
     recorded.srow = held;
+    if (renew) begin
+      recorded.srow.cfg.epoch = '{stamp: stamp_fresh, poisons: '0};
+      recorded.srow.cfg_copy  = recorded.srow.cfg;
+    end
     recorded.frow = in_frow_i;
     recorded.mem = in_mem_i;
     recorded.match_send = in_match_send_i;

@@ -35,6 +35,8 @@ function void cs_model::reset();
   last_t_rx = '0;
   last_t_egress = '0;
   newest_t_slane = '0;
+  stamp_now = '0;
+  visit_flow = 0;
   foreach (ports[p]) ports[p] = '0;
   foreach (err_count[s, c]) err_count[s][c] = 0;
   err_q.delete();
@@ -55,7 +57,7 @@ function cs_cmd_status_e cs_model::ctx_open(int unsigned ctx, cs_mode_e mode, in
   cs_srow_t row;
   cs_s_mem_t mem;
   logic [RATE_INT_W-1:0] initial_rate;
-  logic [EPOCH_W-1:0] epoch;
+  cs_epoch_t epoch;
 
   if (ctx >= cfg.num_ctx || port >= cfg.num_port) return CST_BAD_INDEX;
   if (mode == 2'd3) return CST_BAD_MODE;
@@ -68,8 +70,9 @@ function cs_cmd_status_e cs_model::ctx_open(int unsigned ctx, cs_mode_e mode, in
   end
 
   row = s_read(ctx, mem);
-  raise_slane(mem, ERR_NONE, SRC_SLANE, ctx, 0, '0);
-  epoch = row.cfg.epoch + 1'b1;
+  stamp_now = cs_stamp_next(stamp_now, cfg.stamp_w);
+  epoch = '{stamp: stamp_now, poisons: '0};
+  visit(ctx, epoch, mem);
   row = '0;
   row.cfg.open = 1'b1;
   row.cfg.mode = mode;
@@ -90,7 +93,7 @@ function cs_cmd_status_e cs_model::ctx_close(int unsigned ctx);
   cs_s_mem_t mem;
 
   if (ctx >= cfg.num_ctx) return CST_BAD_INDEX;
-  row = s_read(ctx, mem);
+  row = s_hold(ctx, mem);
   raise_slane(mem, ERR_NONE, SRC_SLANE, ctx, 0, '0);
   row.cfg.open = 1'b0;
   row.cfg_copy = row.cfg;
@@ -106,7 +109,7 @@ function cs_cmd_status_e cs_model::flow_join(int unsigned ctx, int unsigned flow
   cs_cmd_status_e status;
 
   if (ctx >= cfg.num_ctx || flow >= cfg.num_flow) return CST_BAD_INDEX;
-  row = s_read(ctx, mem);
+  row = s_hold(ctx, mem);
   flow_row = f_read(flow, mem);
   raise_slane(mem, ERR_NONE, SRC_SLANE, ctx, flow, '0);
   status = CST_NOT_OPEN;
@@ -115,6 +118,7 @@ function cs_cmd_status_e cs_model::flow_join(int unsigned ctx, int unsigned flow
     flow_row.binding.bound = 1'b1;
     flow_row.binding.ctx = CTX_W'(ctx);
     flow_row.binding.epoch = row.cfg.epoch;
+    flow_row.binding.finish_high = row.sig.vt_high;
     flow_row.finish = row.vt;
     status = CST_OK;
   end
@@ -138,7 +142,7 @@ function cs_cmd_status_e cs_model::ctx_read(int unsigned ctx, output cs_s_done_t
   end
 
   t = newest_t_slane;
-  row = s_read(ctx, mem);
+  row = s_hold(ctx, mem);
   raise_slane(mem, ERR_NONE, SRC_SLANE, ctx, 0, t);
   srows[ctx] = row;
   s.status = CST_OK;

@@ -46,7 +46,7 @@ function cs_srow_t cs_model::s_read(int unsigned ctx, output cs_s_mem_t mem);
     mem.send_poison = 1'b1;
     row = '0;
     row.cfg = good;
-    row.cfg.epoch = good.epoch + 1'b1;
+    row.cfg.epoch.poisons = good.epoch.poisons + 1'b1;
     row.cfg.seeded = 1'b0;
     row.cfg_copy = row.cfg;
     row.sig.ss_done = 1'b1;
@@ -58,6 +58,35 @@ function cs_srow_t cs_model::s_read(int unsigned ctx, output cs_s_mem_t mem);
   row.cfg = good;
   row.cfg_copy = good;
   return row;
+endfunction
+
+// Sender row as the operation holds it after stage 4: an open aggregate whose
+// stamp is half the counter range old, or whose poison count has wrapped,
+// takes a fresh stamp. A scrub renews only after a poison.
+function cs_srow_t cs_model::s_hold(int unsigned ctx, output cs_s_mem_t mem, input bit scrub = 0);
+  cs_srow_t row;
+  row = s_read(ctx, mem);
+  if (row.cfg.open && ((!scrub && cs_stamp_old(stamp_now, row.cfg.epoch.stamp, cfg.stamp_w))
+                       || (mem.send_poison && row.cfg.epoch.poisons == '0))) begin
+    stamp_now = cs_stamp_next(stamp_now, cfg.stamp_w);
+    row.cfg.epoch = '{stamp: stamp_now, poisons: '0};
+    row.cfg_copy = row.cfg;
+  end
+  return row;
+endfunction
+
+// The flow row an open visits: a live tag whose stamp reads as old is retired
+function void cs_model::visit(int unsigned ctx, cs_epoch_t epoch, inout cs_s_mem_t mem);
+  cs_frow_t row;
+  int unsigned flow;
+  flow = visit_flow;
+  visit_flow = (visit_flow + 1) % cfg.num_flow;
+  row = f_read(flow, mem);
+  if (row.binding.bound && !row.binding.lost
+      && cs_stamp_old(epoch.stamp, row.binding.epoch.stamp, cfg.stamp_w))
+    row.binding.lost = 1'b1;
+  frows[flow] = row;
+  raise_slane(mem, ERR_NONE, SRC_SLANE, ctx, flow, '0);
 endfunction
 
 // Flow row as the merge stage hands it on

@@ -42,6 +42,10 @@ package cs_model_pkg;
     logic [T_W-1:0] last_t_egress;
     logic [T_W-1:0] newest_t_slane;
 
+    // Epoch stamp counter and the next flow row an open visits
+    logic [STAMP_W-1:0] stamp_now;
+    int unsigned visit_flow;
+
     // Uncorrectable words waiting in each row, repaired by the next read
     logic [SROW_WORDS-1:0] send_bad[];
     logic [FROW_WORDS-1:0] flow_bad[];
@@ -104,6 +108,8 @@ package cs_model_pkg;
     extern function void corrupt_recv(int unsigned ctx, logic [RROW_WORDS-1:0] dbe_words,
                                       logic [RROW_WORDS-1:0] sbe_words = '0);
     extern function cs_srow_t s_read(int unsigned ctx, output cs_s_mem_t mem);
+    extern function cs_srow_t s_hold(int unsigned ctx, output cs_s_mem_t mem, input bit scrub = 0);
+    extern function void visit(int unsigned ctx, cs_epoch_t epoch, inout cs_s_mem_t mem);
     extern function cs_frow_t f_read(int unsigned flow, inout cs_s_mem_t mem);
     extern function void scrub_send(int unsigned ctx, int unsigned flow);
     extern function void scrub_recv(int unsigned ctx);
@@ -115,7 +121,7 @@ package cs_model_pkg;
                                              logic [BYTES_W-1:0] bytes);
     extern static function logic [64:0] wait_ns(logic [VT_W-1:0] lead,
                                                 logic [RATE_W-1:0] rate);
-    extern static function bit ahead(logic [VT_W-1:0] finish, logic [VT_W-1:0] vt);
+    extern static function bit ahead(logic [VT_EXT_W-1:0] finish, logic [VT_EXT_W-1:0] vt);
 
     // Rate law
     extern static function logic [43:0] secs(logic [T_W-1:0] ns);

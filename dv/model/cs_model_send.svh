@@ -231,11 +231,9 @@ function void cs_model::raise_slane(cs_s_mem_t mem, cs_cause_e other, cs_source_
   else if (other != ERR_NONE) raise(other, source, (other == ERR_UNBOUND) ? flow : ctx, t_ns);
 endfunction
 
-// F is ahead of V when (F - V) mod 2^64 < 2^63
-function bit cs_model::ahead(logic [VT_W-1:0] finish, logic [VT_W-1:0] vt);
-  logic [VT_W-1:0] lead;
-  lead = finish - vt;
-  return !lead[VT_W-1];
+// F is ahead of V when F - V on the extended values lies in [0, 2^63)
+function bit cs_model::ahead(logic [VT_EXT_W-1:0] finish, logic [VT_EXT_W-1:0] vt);
+  return finish >= vt && finish - vt < (VT_EXT_W'(1) << 63);
 endfunction
 
 function cs_send_rsp_t cs_model::send(cs_send_req_t req, cs_mark_vec_t port_mark,
@@ -248,10 +246,11 @@ function cs_send_rsp_t cs_model::send(cs_send_req_t req, cs_mark_vec_t port_mark
   logic [ECN_W-1:0] marks[NUM_PORT_MAX];
   logic [RATE_W-1:0] r_in;
   logic [T_W-1:0] dt_send;
-  logic [VT_W-1:0] vt;
+  logic [VT_EXT_W-1:0] vt;
+  logic [VT_EXT_W-1:0] finish;
   logic [VT_W-1:0] inc;
   logic [VT_W-1:0] lead;
-  logic [VT_W-1:0] start;
+  logic [VT_EXT_W-1:0] start;
   logic [64:0] wait_value;
   logic [64:0] deadline;
   bit advance;
@@ -289,7 +288,7 @@ function cs_send_rsp_t cs_model::send(cs_send_req_t req, cs_mark_vec_t port_mark
                 && 65'(req.t_ns) <= 65'(port_mark_t[p]) + 65'(active.fb_floor)) ? port_mark[p]
                                                                                   : '0;
 
-  row = s_read(ctx, mem);
+  row = s_hold(ctx, mem);
   flow_row = f_read(flow, mem);
   cause = ERR_NONE;
 
@@ -316,24 +315,26 @@ function cs_send_rsp_t cs_model::send(cs_send_req_t req, cs_mark_vec_t port_mark
   end
 
   // Virtual clock, with the idle credit past idle_cap
+  finish = {flow_row.binding.finish_high, flow_row.finish};
+  vt = {row.sig.vt_high, row.vt};
   if (advance) begin
-    vt = row.vt;
     inc = v_increment(r_in, dt_send);
     if (dt_send <= 64'(active.idle_cap)) begin
-      row.vt = vt + inc;
+      vt = vt + VT_EXT_W'(inc);
     end else begin
-      lead = (finish_valid && ahead(flow_row.finish, vt)) ? flow_row.finish - vt : '0;
+      lead = (finish_valid && ahead(finish, vt)) ? VT_W'(finish - vt) : '0;
       lead = lead + v_burst(r_in, req.bytes);
-      row.vt = vt + ((lead < inc) ? lead : inc);
+      vt = vt + VT_EXT_W'((lead < inc) ? lead : inc);
     end
+    {row.sig.vt_high, row.vt} = vt;
   end
   srows[ctx] = row;
 
   // Finish tag, wait and the per-flow clamp
   if (rsp.status == ST_OK && advance) begin
-    start = (finish_valid && ahead(flow_row.finish, row.vt)) ? flow_row.finish : row.vt;
-    lead = start - row.vt;
-    flow_row.finish = start + (64'(req.bytes) << 8);
+    start = (finish_valid && ahead(finish, vt)) ? finish : vt;
+    lead = VT_W'(start - vt);
+    {flow_row.binding.finish_high, flow_row.finish} = start + (VT_EXT_W'(req.bytes) << 8);
     flow_row.binding.bound = 1'b1;
     flow_row.binding.lost = 1'b0;
     flow_row.binding.ctx = req.ctx;
@@ -379,7 +380,7 @@ function void cs_model::fb_in(cs_fb_in_t fb);
   last_t_fb = fb.t_ns;
   if (fb.t_ns > newest_t_slane) newest_t_slane = fb.t_ns;
 
-  row = s_read(ctx, mem);
+  row = s_hold(ctx, mem);
   if (!row.cfg.open) begin
     srows[ctx] = row;
     raise_slane(mem, ERR_CLOSED, SRC_FB, ctx, 0, fb.t_ns);
@@ -394,7 +395,7 @@ endfunction
 // read them, so only a pending RAM error has a visible effect.
 function void cs_model::scrub_send(int unsigned ctx, int unsigned flow);
   cs_s_mem_t mem;
-  srows[ctx] = s_read(ctx, mem);
+  srows[ctx] = s_hold(ctx, mem, 1);
   frows[flow] = f_read(flow, mem);
   raise_slane(mem, ERR_NONE, SRC_SLANE, ctx, flow, '0);
 endfunction

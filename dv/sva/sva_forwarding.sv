@@ -31,8 +31,11 @@ module sva_forwarding
     kept            = '0;
     kept.cfg        = row.cfg;
     kept.cfg_copy   = row.cfg_copy;
+    kept.cfg.epoch  = '0;  // from the engine-wide stamp counter, not modelled here
+    kept.cfg_copy.epoch = '0;
     kept.sig        = row.sig;
     kept.sig.m_prev = '0;
+    kept.sig.vt_high = '0;
     kept.r_min      = row.r_min;
     kept.t_fb       = row.t_fb;
     kept.t_loc      = row.t_loc;
@@ -67,7 +70,7 @@ module sva_forwarding
       result.row.cfg.open  = 1'b1;
       result.row.cfg.mode  = issue.mode;
       result.row.cfg.port  = issue.port;
-      result.row.cfg.epoch = stored.cfg.epoch + 1'b1;
+      result.row.cfg.epoch = '0;
       result.row.cfg_copy  = result.row.cfg;
       result.row.r_min     = RATE_W'(params.r_min_def) << RATE_FRAC_W;
     end

@@ -99,8 +99,8 @@ class cs_test_dbe_cfg_copy extends cs_test_mem;
   endtask
 
   // A flow eight seconds ahead of V: one copy lost keeps the epoch and F; a
-  // reopen then makes F read as V. With both copies lost the reopen brings
-  // the epoch back to 1, which the known issues list.
+  // reopen then makes F read as V. With both copies lost the epoch is gone,
+  // and the reopen still takes a stamp that the flow does not hold.
   task review_case(int unsigned ctx, logic [15:0] words);
     int unsigned kept = flow_of(ctx, 0);
     int unsigned moved = flow_of(ctx, 1);
@@ -128,10 +128,7 @@ class cs_test_dbe_cfg_copy extends cs_test_mem;
     t += 64'd1_000;
     env.send(ctx, moved, 100, t);
     settle_rows();
-    if (words == 16'b01) expect_near(moved, t, NEAR_NS, {what, ", reopened"});
-    else
-      $display("%s, reopened: deadline t + %0d ns (epoch back at 1, a known issue)", what,
-               last_rsp[moved].deadline_ns - t);
+    expect_near(moved, t, NEAR_NS, {what, ", reopened"});
     check_log(what);
     check_ecc(what);
   endtask

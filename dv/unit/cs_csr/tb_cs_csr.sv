@@ -8,7 +8,8 @@ module tb_cs_csr;
       num_port: 6,
       queue_depth: 4,
       scrub_guard: 64,
-      log_depth: 6
+      log_depth: 6,
+      stamp_w: 24
   };
   localparam longint TIMEOUT_CYCLES = 2_000_000;
 

@@ -14,7 +14,8 @@ module tb_cs_ctxmem;
       num_port: 8,
       queue_depth: 4,
       scrub_guard: 64,
-      log_depth: 4
+      log_depth: 4,
+      stamp_w: 7
   };
   localparam int NUM_CTX = CFG.num_ctx;
   localparam int NUM_FLOW = CFG.num_flow;
@@ -142,6 +143,7 @@ module tb_cs_ctxmem;
   logic        [RECV_CODE_W-1:0] mask_recv           [ NUM_CTX];
   int                            scrub_send_model;
   int                            scrub_flow_model;
+  int                            visit_flow_model;
   int                            scrub_recv_model;
 
   // Outcome counts, each must be seen
@@ -338,7 +340,7 @@ module tb_cs_ctxmem;
       end else if (!send_superseded && (|send_dbe[SROW_WORDS-1:2])) begin
         expected.srow = '0;
         expected.srow.cfg = cfg_good;
-        expected.srow.cfg.epoch = cfg_good.epoch + 1'b1;
+        expected.srow.cfg.epoch.poisons = cfg_good.epoch.poisons + 1'b1;
         expected.srow.cfg.seeded = 1'b0;
         expected.srow.cfg_copy = expected.srow.cfg;
         expected.srow.sig.ss_done = 1'b1;
@@ -604,6 +606,7 @@ module tb_cs_ctxmem;
     scrub_send_model = 0;
     scrub_flow_model = 0;
     scrub_recv_model = 0;
+    visit_flow_model = 0;
     s_valid_in = 1'b0;
     s_issue_in = '0;
     r_valid_in = 1'b0;
@@ -810,6 +813,7 @@ module tb_cs_ctxmem;
     s_record_t s_record = '0;
     r_record_t r_record = '0;
     logic [1023:0] bits;
+    logic [FLOW_W-1:0] drive_flow;
 
     if ($urandom_range(99) < 85) begin
       bits = random_wide();
@@ -817,8 +821,14 @@ module tb_cs_ctxmem;
       s_record.issue = cs_s_issue_t'(bits[$bits(cs_s_issue_t)-1:0]);
       s_record.issue.op = random_s_op();
       s_record.send = !(s_record.issue.op inside {SOP_NONE, SOP_SKIP});
-      s_record.flow = s_record.issue.op inside {SOP_SEND, SOP_JOIN, SOP_SCRUB};
-      if (s_record.issue.op == SOP_SCRUB) begin
+      s_record.flow = s_record.issue.op inside {SOP_SEND, SOP_JOIN, SOP_SCRUB, SOP_OPEN};
+      drive_flow = s_record.issue.flow;
+      if (s_record.issue.op == SOP_OPEN) begin
+        // An open visits the next flow row, whatever flow index it carries
+        s_record.issue.ctx = CTX_W'($urandom_range(NUM_CTX - 1));
+        s_record.issue.flow = FLOW_W'(visit_flow_model);
+        visit_flow_model = (visit_flow_model + 1) % NUM_FLOW;
+      end else if (s_record.issue.op == SOP_SCRUB) begin
         s_record.issue.ctx = CTX_W'(scrub_send_model);
         s_record.issue.flow = FLOW_W'(scrub_flow_model);
         scrub_send_model = (scrub_send_model + 1) % NUM_CTX;
@@ -844,6 +854,7 @@ module tb_cs_ctxmem;
     s_ops[slot(cycle)] = s_record;
     s_valid_in = s_record.valid;
     s_issue_in = s_record.issue;
+    if (s_record.issue.op == SOP_OPEN) s_issue_in.flow = drive_flow;
 
     if ($urandom_range(99) < 85) begin
       bits = random_wide();

@@ -8,7 +8,8 @@ module tb_cs_evq;
       num_port: 6,
       queue_depth: 4,
       scrub_guard: 24,
-      log_depth: 4
+      log_depth: 4,
+      stamp_w: 24
   };
   localparam int DEPTH = 4;
   localparam int S_WINDOW = 3;

@@ -97,11 +97,9 @@ package cs_pacer_model_pkg;
     return sum[T_W] ? TIME_MAX : sum[T_W-1:0];
   endfunction
 
-  // F ahead of V, modulo 2^64
-  function automatic bit is_ahead(logic [VT_W-1:0] finish, logic [VT_W-1:0] vt);
-    logic [VT_W-1:0] difference;
-    difference = finish - vt;
-    return !difference[VT_W-1];
+  // F ahead of V: F - V on the extended values lies in [0, 2^63)
+  function automatic bit is_ahead(logic [VT_EXT_W-1:0] finish, logic [VT_EXT_W-1:0] vt);
+    return finish >= vt && finish - vt < (VT_EXT_W'(1) << 63);
   endfunction
 
 endpackage

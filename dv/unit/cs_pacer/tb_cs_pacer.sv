@@ -139,7 +139,7 @@ module tb_cs_pacer;
 
   typedef struct {
     int unsigned cycle;
-    logic [VT_W-1:0] vt;
+    logic [VT_EXT_W-1:0] vt;
   } vt_entry_t;
 
   typedef struct {
@@ -169,10 +169,11 @@ module tb_cs_pacer;
   int unsigned saturated_waits;
   int unsigned clamped_sends;
   int unsigned idle_credits;
+  int unsigned retired_tags;
   real worst_wait;
 
   function automatic bit flow_user(cs_sop_e op);
-    return op inside {SOP_SEND, SOP_JOIN, SOP_SCRUB};
+    return op inside {SOP_SEND, SOP_JOIN, SOP_SCRUB, SOP_OPEN};
   endfunction
 
   function automatic cs_srow_t row_of(int unsigned ctx);
@@ -191,7 +192,7 @@ module tb_cs_pacer;
   // counts as written long ago.
   function automatic void poke_send(int unsigned ctx, cs_srow_t row);
     srow_now[ctx] = row;
-    vt_history[ctx].push_back('{cycle: 0, vt: row.vt});
+    vt_history[ctx].push_back('{cycle: 0, vt: {row.sig.vt_high, row.vt}});
   endfunction
 
   function automatic void poke_flow(int unsigned flow, cs_frow_t row);
@@ -199,7 +200,7 @@ module tb_cs_pacer;
     frow_history[flow].push_back('{cycle: 0, row: row});
   endfunction
 
-  function automatic logic [VT_W-1:0] merged_vt(int unsigned ctx, int unsigned cycle);
+  function automatic logic [VT_EXT_W-1:0] merged_vt(int unsigned ctx, int unsigned cycle);
     for (int i = vt_history[ctx].size() - 1; i >= 0; i--) begin
       if (vt_history[ctx][i].cycle == 0 || vt_history[ctx][i].cycle + SEND_MERGE_AGE <= cycle) begin
         return vt_history[ctx][i].vt;
@@ -249,13 +250,14 @@ module tb_cs_pacer;
   endfunction
 
   function automatic cs_frow_t bound_row(int unsigned ctx, logic [EPOCH_W-1:0] epoch,
-                                         logic [VT_W-1:0] finish, logic [T_W-1:0] last_deadline);
+                                         logic [VT_EXT_W-1:0] finish,
+                                         logic [T_W-1:0] last_deadline);
     cs_frow_t row;
     row = '0;
     row.binding.bound = 1'b1;
     row.binding.ctx = CTX_W'(ctx);
     row.binding.epoch = epoch;
-    row.finish = finish;
+    {row.binding.finish_high, row.finish} = finish;
     row.last_deadline = last_deadline;
     return row;
   endfunction
@@ -278,6 +280,7 @@ module tb_cs_pacer;
     logic [RATE_W-1:0] new_rate;  // 0 keeps the rate
     cs_mode_e mode;
     logic [RATE_W-1:0] open_rate;
+    logic [STAMP_W-1:0] open_stamp;  // 0 takes the next stamp after the aggregate's own
     cs_status_e skip_status;
     logic send_dbe;
     logic flow_dbe;
@@ -325,13 +328,15 @@ module tb_cs_pacer;
     cs_srow_t row;
     cs_frow_t frow;
     cs_frow_t frow_after;
-    logic [VT_W-1:0] vt;
+    logic [VT_EXT_W-1:0] vt;
+    logic [VT_EXT_W-1:0] finish;
     logic [VT_W-1:0] increment;
     logic [VT_W-1:0] burst;
     logic [VT_W-1:0] offset;
-    logic [VT_W-1:0] tag;
-    logic [VT_W-1:0] start;
+    logic [VT_EXT_W-1:0] tag;
+    logic [VT_EXT_W-1:0] start;
     logic [VT_W-1:0] lead;
+    cs_epoch_t epoch;
     logic [T_W-1:0] wait_value;
     logic [T_W-1:0] deadline;
     bit saturated;
@@ -369,8 +374,10 @@ module tb_cs_pacer;
     case (req.op)
       SOP_OPEN: begin
         row = '0;
-        row.cfg = open_config(
-            req.mode, srow_now.exists(req.ctx) ? srow_now[req.ctx].cfg.epoch + 1'b1 : EPOCH_W'(1));
+        epoch = '0;
+        epoch.stamp = (req.open_stamp != '0) ? req.open_stamp
+            : srow_now.exists(req.ctx) ? srow_now[req.ctx].cfg.epoch.stamp + 1'b1 : STAMP_W'(1);
+        row.cfg = open_config(req.mode, epoch);
         row.cfg.seeded = 1'b0;
         row.cfg_copy = row.cfg;
         row.r = req.open_rate;
@@ -423,7 +430,7 @@ module tb_cs_pacer;
     if (req.send_dbe || req.flow_dbe) op.cause = ERR_DBE;
 
     op.srow = row;
-    op.srow.vt = merged_vt(req.ctx, cycle);
+    {op.srow.sig.vt_high, op.srow.vt} = merged_vt(req.ctx, cycle);
     op.frow = flow_user(req.op) ? merged_frow(req.flow, cycle) : cs_frow_t'(junk_frow());
     for (int k = 1; k <= S_FWD_SEND; k++) begin
       for (int i = plan.size() - 1; i >= 0 && plan[i].cycle + k >= cycle; i--) begin
@@ -449,8 +456,9 @@ module tb_cs_pacer;
     last_cycle = cycle;
 
     // Serial model: V
-    vt = srow_now.exists(req.ctx) ? srow_now[req.ctx].vt : '0;
+    vt = srow_now.exists(req.ctx) ? {srow_now[req.ctx].sig.vt_high, srow_now[req.ctx].vt} : '0;
     frow = flow_user(req.op) ? frow_of(req.flow) : '0;
+    finish = {frow.binding.finish_high, frow.finish};
     if (req.op == SOP_OPEN) begin
       vt = '0;
     end else if (op.advance) begin
@@ -461,14 +469,14 @@ module tb_cs_pacer;
         if (burst < VT_W'(req.bytes) << 8) burst = VT_W'(req.bytes) << 8;
         tag_valid = frow.binding.bound && !frow.binding.lost
             && frow.binding.ctx == op.issue.ctx && frow.binding.epoch == row.cfg.epoch;
-        offset = (tag_valid && is_ahead(frow.finish, vt)) ? frow.finish - vt + burst : burst;
-        vt = vt + ((offset < increment) ? offset : increment);
+        offset = (tag_valid && is_ahead(finish, vt)) ? VT_W'(finish - vt) + burst : burst;
+        vt = vt + VT_EXT_W'((offset < increment) ? offset : increment);
       end else begin
-        vt = vt + increment;
+        vt = vt + VT_EXT_W'(increment);
       end
     end
     if (req.op != SOP_SKIP) begin
-      row.vt = vt;
+      {row.sig.vt_high, row.vt} = vt;
       srow_now[req.ctx] = row;
       vt_history[req.ctx].push_back('{cycle: cycle, vt: vt});
       expect_wb_send[cycle+WB_SEND_DELAY] = '{ctx: op.issue.ctx, row: row};
@@ -498,14 +506,14 @@ module tb_cs_pacer;
         if (record.cause == ERR_NONE) record.cause = ERR_UNBOUND;
       end else if (op.advance) begin
         tag_valid = bound_here && !frow.binding.lost && frow.binding.epoch == row.cfg.epoch;
-        tag = tag_valid ? frow.finish : vt;
+        tag = tag_valid ? finish : vt;
         start = is_ahead(tag, vt) ? tag : vt;
-        lead = start - vt;
-        frow_after.finish = start + (VT_W'(req.bytes) << 8);
+        lead = VT_W'(start - vt);
         frow_after.binding = '0;
         frow_after.binding.bound = 1'b1;
         frow_after.binding.ctx = op.issue.ctx;
         frow_after.binding.epoch = row.cfg.epoch;
+        {frow_after.binding.finish_high, frow_after.finish} = start + (VT_EXT_W'(req.bytes) << 8);
         wait_ns(lead, row.r, wait_value, saturated);
         deadline = saturated ? TIME_MAX : add_saturating(req.t, wait_value);
         answer.paced = 1;
@@ -528,10 +536,16 @@ module tb_cs_pacer;
         frow_after.binding.bound = 1'b1;
         frow_after.binding.ctx = op.issue.ctx;
         frow_after.binding.epoch = row.cfg.epoch;
-        frow_after.finish = vt;
+        {frow_after.binding.finish_high, frow_after.finish} = vt;
       end else begin
         result.status = CST_NOT_OPEN;
       end
+    end
+    // The flow row an open visits: an old stamp retires a live tag
+    if (req.op == SOP_OPEN && frow.binding.bound && !frow.binding.lost
+        && cs_stamp_old(row.cfg.epoch.stamp, frow.binding.epoch.stamp, CS_CFG_DEFAULT.stamp_w)) begin
+      frow_after.binding.lost = 1'b1;
+      retired_tags++;
     end
     if (req.op == SOP_READ) begin
       result.r = row.r;
@@ -697,6 +711,7 @@ module tb_cs_pacer;
     make_context(10, MODE_FIXED, rate_of(64'd3 << 22), 64'd5000, t);
     poke_flow(30, bound_row(9, EPOCH_W'(10), 64'd99999, 0));  // bound elsewhere
     poke_flow(31, '0);  // never bound
+    poke_flow(0, '0);  // visited by the open below
     poke_flow(32, bound_row(8, EPOCH_W'(3), 64'd900000, 0));  // stale epoch
     lost_row = '0;
     lost_row.binding.lost = 1'b1;  // binding lost
@@ -758,6 +773,54 @@ module tb_cs_pacer;
     add(req);
   endtask
 
+  // Stale finish tags: a visit by an open retires a tag whose stamp is half the
+  // counter range old, also one position ahead of an idle-credit send, and a
+  // tag far behind V reads as behind across the 2^64 wrap of V
+  task automatic scenario_stale_tags();
+    logic [T_W-1:0] t;
+    request_t req;
+    cs_srow_t row;
+    logic [VT_EXT_W-1:0] vt;
+    t = 64'd35_000_000_000;
+    make_context(11, MODE_MBECN, rate_of(64'd1 << 20), 64'd0, t);
+    make_context(12, MODE_MBECN, rate_of(64'd1 << 20), 64'd0, t);
+    make_context(13, MODE_MBECN, rate_of(64'd1 << 20), 64'd0, t);
+    poke_flow(40, bound_row(11, EPOCH_W'(12), 64'd900000, 0));
+    poke_flow(41, bound_row(11, EPOCH_W'(12), 64'd900000, 0));
+    poke_flow(42, bound_row(11, EPOCH_W'(12), 64'd0, 0));
+    send(11, 42, t, 1500, 20);
+    req = request(SOP_OPEN, 12, 41, t, 0, 20);
+    req.open_rate = rate_of(64'd1 << 20);
+    req.open_stamp = STAMP_W'((1 << 23) - 1);
+    add(req);
+    req = request(SOP_OPEN, 13, 40, t, 0);
+    req.open_rate = rate_of(64'd1 << 20);
+    req.open_stamp = STAMP_W'(1 << 23);
+    add(req);
+    t += 60 * MS;
+    send(11, 40, t, 1500);
+    send(11, 41, t + 1, 1500, 20);
+    send(11, 40, t + 2, 1500, 20);
+
+    // V past its 2^64 wrap, and tags from before it
+    make_context(14, MODE_FIXED, rate_of(64'd1 << 37), -64'd5000, t);
+    poke_flow(45, bound_row(14, EPOCH_W'(15), -64'd5000, 0));
+    poke_flow(46, bound_row(14, EPOCH_W'(15), -64'd5000, 0));
+    for (int n = 1; n <= 4; n++) send(14, 46, t + 64'(n) * MS, 1500, 20);
+    send(14, 45, t + 5 * MS, 1500, 20);
+    make_context(16, MODE_MBECN, rate_of(64'd1 << 20), 64'd1000, t);
+    row = srow_now[16];
+    row.sig.vt_high = VT_HIGH_W'(3);
+    poke_send(16, row);
+    vt = {row.sig.vt_high, row.vt};
+    poke_flow(48, bound_row(16, EPOCH_W'(17), vt - (VT_EXT_W'(1) << 63) - 5, 0));
+    poke_flow(49, bound_row(16, EPOCH_W'(17), vt - (VT_EXT_W'(1) << 64) + 100, 0));
+    poke_flow(50, bound_row(16, EPOCH_W'(17), vt + 100, 0));
+    send(16, 48, t + 6 * MS, 1500, 20);
+    send(16, 49, t + 6 * MS + 1, 1500);
+    send(16, 50, t + 6 * MS + 2, 1500);
+  endtask
+
   // Wait accuracy over r' from 2^13 to 2^37 B/s and leads from 1 byte up
   function automatic logic [RATE_W-1:0] sweep_rate(int unsigned index);
     real exponent;
@@ -777,10 +840,10 @@ module tb_cs_pacer;
                             logic [T_W-1:0] t);
     int unsigned ctx;
     int unsigned flow;
-    logic [VT_W-1:0] vt;
+    logic [VT_EXT_W-1:0] vt;
     ctx  = 100 + n % 16;
     flow = 1000 + n % 64;
-    vt   = srow_now[ctx].vt;
+    vt   = {srow_now[ctx].sig.vt_high, srow_now[ctx].vt};
     poke_flow(flow, bound_row(ctx, srow_now[ctx].cfg.epoch, vt + lead, 0));
     send(ctx, flow, t, 1500, 0, r);
   endtask
@@ -992,6 +1055,7 @@ module tb_cs_pacer;
     saturated_waits = 0;
     clamped_sends = 0;
     idle_credits = 0;
+    retired_tags = 0;
     worst_wait = 0.0;
     cycle_count = 0;
     next_cycle = 1;
@@ -1004,6 +1068,7 @@ module tb_cs_pacer;
     scenario_idle_credit();
     scenario_clamp();
     scenario_binding();
+    scenario_stale_tags();
     scenario_wait_sweep();
     scenario_random();
     run_plan();
@@ -1033,10 +1098,11 @@ module tb_cs_pacer;
     run_plan();
 
     $display(
-        "cs_pacer: %0d send_rsp checked, %0d waits against the exact quotient, %0d idle credits, %0d clamped, %0d saturated",
-        checked_rsp, checked_waits, idle_credits, clamped_sends, saturated_waits);
+        "cs_pacer: %0d send_rsp checked, %0d waits against the exact quotient, %0d idle credits, %0d clamped, %0d saturated, %0d tags retired",
+        checked_rsp, checked_waits, idle_credits, clamped_sends, saturated_waits, retired_tags);
     $display("cs_pacer: worst wait error 2^%0.2f relative (waits of 2^24 ns and more)", $ln
              (worst_wait) / $ln(2.0));
+    if (retired_tags == 0) fail("no finish tag was retired by a visit");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -289,7 +289,7 @@ module tb_cs_rate;
     entry.op.match_send = match;
     entry.op.match_flow = in_match_flow;
     if (row_op) begin
-      result = model.apply(model_row[ctx], issue);
+      result = model.apply(model_row[ctx], issue, mem.send_poison);
       entry.op.srow = result.srow;
       if (issue.op != SOP_OPEN) entry.op.srow.vt = merged.vt;
       entry.op.r_in = result.r_in;
@@ -781,6 +781,7 @@ module tb_cs_rate;
     in_valid = 1'b0;
     rst_n = 1'b0;
     expected_q.delete();
+    model.stamp_now = '0;
     load_params(next);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;

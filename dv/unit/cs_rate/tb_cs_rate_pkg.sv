@@ -86,9 +86,11 @@ package tb_cs_rate_pkg;
     cs_derived_t derived;
     bit [NUM_COV-1:0] covered;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [STAMP_W-1:0] stamp_now;  // the engine's epoch stamp counter
 
     function new();
       covered = '0;
+      stamp_now = '0;
       load(CS_PARAM_DEFAULT);
     endfunction
 
@@ -104,7 +106,7 @@ package tb_cs_rate_pkg;
       cs_srow_t poisoned;
       poisoned = '0;
       poisoned.cfg = cfg;
-      poisoned.cfg.epoch = cfg.epoch + 1'b1;
+      poisoned.cfg.epoch.poisons = cfg.epoch.poisons + 1'b1;
       poisoned.cfg.seeded = 1'b0;
       poisoned.cfg_copy = poisoned.cfg;
       poisoned.sig.ss_done = 1'b1;
@@ -225,7 +227,8 @@ package tb_cs_rate_pkg;
     // One operation on its row, as the chapter's stage 4 and the step
     // describe it. Only the fields that the operation uses are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    function model_out_t apply(inout cs_srow_t row, input cs_s_issue_t issue);
+    function model_out_t apply(inout cs_srow_t row, input cs_s_issue_t issue,
+                               input bit poisoned = 0);
       /* verilator lint_on UNUSEDSIGNAL */
       model_out_t out;
       logic [63:0] t, t_ctrl_before, t_send_before;
@@ -245,6 +248,17 @@ package tb_cs_rate_pkg;
       t_send_before = row.t_send;
       timed = was_open && (issue.op == SOP_SEND || issue.op == SOP_FB);
 
+      // An open aggregate renews an old stamp (not in a scrub), or one whose
+      // poisons wrapped
+      if (issue.op != SOP_OPEN && was_open
+          && ((issue.op != SOP_SCRUB
+               && cs_stamp_old(stamp_now, row.cfg.epoch.stamp, CS_CFG_DEFAULT.stamp_w))
+              || (poisoned && row.cfg.epoch.poisons == '0))) begin
+        stamp_now = cs_stamp_next(stamp_now, CS_CFG_DEFAULT.stamp_w);
+        row.cfg.epoch = '{stamp: stamp_now, poisons: '0};
+        row.cfg_copy = row.cfg;
+      end
+
       case (issue.op)
         SOP_OPEN: begin
           rate = wide_t'(params.r_seed);
@@ -258,7 +272,8 @@ package tb_cs_rate_pkg;
           opened.open = 1'b1;
           opened.mode = issue.mode;
           opened.port = issue.port;
-          opened.epoch = row.cfg.epoch + 1'b1;
+          stamp_now = cs_stamp_next(stamp_now, CS_CFG_DEFAULT.stamp_w);
+          opened.epoch = '{stamp: stamp_now, poisons: '0};
           row = '0;
           row.cfg = opened;
           row.cfg_copy = opened;
