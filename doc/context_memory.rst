@@ -47,8 +47,10 @@ merge stage then has only compares and multiplexers.
 
 Which rows an operation takes part in is fixed by its code. Every S-lane
 operation except ``SOP_NONE`` and ``SOP_SKIP`` reads and writes back its
-sender row. ``SOP_SEND``, ``SOP_JOIN`` and ``SOP_SCRUB`` also read and write
-back the flow row. Every R-lane operation except ``ROP_NONE`` reads and
+sender row. ``SOP_SEND``, ``SOP_JOIN``, ``SOP_SCRUB`` and ``SOP_OPEN`` also
+read and write back a flow row. An open takes the row named by the visit
+pointer, which starts at 0 and advances by one, wrapping at ``num_flow``, at
+every open that issues, and ``s_issue_o.flow`` of the open carries that row. Every R-lane operation except ``ROP_NONE`` reads and
 writes back its receiver row. An operation that does not take part in a row
 gets that row as all zeros with clear flags, never reads the RAM, and its
 index fields are ignored (they may be out of range).
@@ -112,9 +114,10 @@ Bad words                    Merged row
 sender word 0 or 1 only      Both configuration words are taken from the good copy. Nothing
                              else changes.
 sender words 0 and 1         The row is all zeros, so the aggregate is closed (``cfg_lost``).
-sender, any of words 2-12    Poisoned: ``cfg`` is the good configuration copy with the epoch
-                             plus one (modulo 256) and ``seeded`` clear, ``cfg_copy`` equals
-                             it, ``ss_done`` is set and the rest of ``sig`` is zero, ``r``,
+sender, any of words 2-12    Poisoned: ``cfg`` is the good configuration copy with the poison
+                             count of the epoch plus one (modulo 256) and ``seeded`` clear,
+                             ``cfg_copy`` equals it, ``ss_done`` is set and the rest of
+                             ``sig`` is zero, ``r``,
                              ``r_min`` and ``r_bkt`` are ``r_min_def`` B/s, V and every
                              timestamp are zero (``send_poison``).
 flow word 0 (binding)        ``binding`` becomes {bound 0, lost 1, ctx 0, epoch 0}.
@@ -131,8 +134,9 @@ The flow rules combine when several words are bad. A poison outranks a
 configuration repair, and ``cfg_lost`` outranks both. Poisoning clears
 ``seeded``, so the operation that found the error (or the next timed event)
 seeds every timestamp with its own t_ns, and a corrupted last-control time
-can never freeze the rate. The epoch bump makes every flow's finish tag read
-as V. A flow whose last deadline was lost restarts its deadline clamp at zero,
+can never freeze the rate. The poison count in the epoch makes every flow's
+finish tag read as V, and a count that wraps to 0 gets the aggregate a fresh
+stamp at stage 4 (:doc:`specification`, "Finish-tag validity"). A flow whose last deadline was lost restarts its deadline clamp at zero,
 so its next deadline can be earlier than the last one returned. This is
 listed in :doc:`known_issues`.
 

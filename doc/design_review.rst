@@ -5,8 +5,9 @@ The architecture was reviewed before any design work by reviewers who had no
 part in it and saw only the requirements and the plan. They worked concrete
 cases through it (operations that meet on the same state, full queues, errors
 and resets in mid-operation) and recomputed its budgets. A second review of the
-plan found six more cases (rows 14 to 19). Every row below was fixed in the
-plan before the RTL was written. The last column names the test or run that
+plan found six more cases (rows 14 to 19). Rows 1 to 19 were fixed in the
+plan before the RTL was written, and row 20 was found later and reviewed in
+the same way. The last column names the test or run that
 covers the row, or says that none does yet.
 
 .. list-table::
@@ -159,3 +160,19 @@ covers the row, or says that none does yet.
      - The scrubber writes a "binding lost" row with valid check bits, and the
        next send takes the binding from its request with F = V.
      - ``dbe_flow_scrub``.
+   * - 20
+     - A finish tag came back valid after it had gone stale, and the flow's
+       next deadline landed seconds to days late: after 256 reopens of the
+       aggregate (the 8-bit epoch wrapped), after more than 2^55 bytes of
+       the aggregate's service (F behind V read as ahead modulo 2^64), and
+       after both configuration copies were lost (the epoch restarted at 0
+       and a reopen handed out one an old flow row held).
+     - High
+     - Epochs take their stamp from one engine-wide counter in flops, stepped
+       by every open and by a renewal when an aggregate's stamp grows old.
+       Every open visits one flow row in turn and retires a tag whose stamp
+       is old. V and F carry 18 more bits, so their compare never wraps. The
+       specification, "Finish-tag validity", states the rule and its bound.
+     - ``stale_tag_reopen``, ``stale_tag_stamp`` (7-bit stamp at the small
+       size), ``stale_tag_idle``, ``stale_tag_cfg``, ``dbe_cfg_copy`` and the
+       unit tests of cs_pacer, cs_ctxmem and cs_rate.

@@ -76,16 +76,24 @@ Deviations and limits of the design
 * All terms of one control step are evaluated on the rate entering the step.
   Section 5 of "Congestion avoidance" applies the additive term before the
   probe, which differs in the second order only.
-* V and the finish tags compare modulo 2^64 in 56.8 bytes. A flow idle for more
-  than 2^55 bytes of its aggregate's service (three days at 2^37 B/s) reads as
-  ahead of V.
-* The epoch is 8 bits, so a flow that has not sent since 256 reopens of its
-  aggregate can find its old finish tag valid again.
 * A double-bit error in a flow row's last-deadline word restarts that flow's
   last deadline at 0, so its next deadline may be earlier than the last one
   returned.
-* A double-bit error in both copies of a sender configuration word closes the
-  aggregate with epoch 0.
+* An aggregate that stays open while 2^23 other epoch stamps are handed out
+  (opens of other aggregates and renewals) renews its own stamp at its next
+  operation, and its flows then read F as V once, as after a poison. This
+  keeps the finish-tag bound of the specification ("Finish-tag validity"),
+  which holds unless more than 2.1 * 10^9 poisons fall in one run of 2^23
+  stamps.
+* The forwarding proof leaves the epoch out of the compared fields, because
+  its harness does not model the engine-wide stamp counter. The top-level
+  scoreboard checks the epoch of every sender row written back.
+* The stamp age compare of a renewal sits behind the stage-4 forwarding
+  multiplexer in cs_rate. Synthesis has not been run on it yet.
+* The read monitor of the memory-error tests does not see the flow row that
+  a CTX_OPEN visits, because cs_ctxmem picks it after issue. A flip placed in
+  that row while an open is in flight would be counted wrongly. The current
+  tests place no flip there.
 * ``deadline_ns`` is in whole ns, so a wait below about 2 us can only meet the
   2^-12 relative target within the 0.5 ns of rounding that the interface
   allows.

@@ -72,9 +72,9 @@ anything else                                       V
 
 A send advances when the rate unit says so, that is an MBECN or FIXED send to
 an open aggregate. The seeding send after CTX_OPEN has ``dt_send = 0`` and
-leaves V as it is. In the idle case ``lead_F = (F - V) mod 2^64`` when the
-flow's F is valid (below) and ahead of V (``(F - V) mod 2^64 < 2^63``), else
-0. So a flow that is owed service gets its lead plus one burst of 50 ms, at
+leaves V as it is. In the idle case ``lead_F = F - V`` when the flow's F is
+valid (below) and ahead of V (``0 <= F - V < 2^63`` on the 82-bit values of
+the specification), else 0. So a flow that is owed service gets its lead plus one burst of 50 ms, at
 least one packet, but never more than the real elapsed service. A flow behind
 V gets one burst.
 
@@ -84,7 +84,8 @@ aggregate, because a send of this aggregate that far back in time is held at
 issue. A join to an open aggregate leaves F reading as V here, and a send of
 another aggregate never changes whether F is valid for this one, so stage 12
 takes F from positions 14 to 27 and treats a join at position 13 as "F reads
-as V".
+as V". An open at position 13 visits the flow row, and when it retires the
+tag, stage 12 reads F as V too.
 
 The whole step is one cycle. Stage 11 forms ``inc``, ``burst``,
 ``inc - burst`` and the two compares ``inc > burst`` and ``inc < burst``
@@ -110,6 +111,11 @@ not bound and lost                                    binding taken from the req
 bound to another ctx, or not bound and not lost       ``ST_UNBOUND`` and ``ERR_UNBOUND``, nothing changes
 ====================================================  ===================================================
 
+The high 18 bits of V (``vt_high``) have their home here as well. They are
+taken from the nearest older operation of the aggregate (positions 14 to 23)
+or the merged row, plus one when this operation's own V step wrapped the low
+64 bits, and an open clears them. The tag and V below are the 82-bit values.
+
 For a paced send (one that advances) we then compute, with V from stage 12:
 
 * ``s = F`` when F is valid and ahead of V, else ``s = V``,
@@ -122,7 +128,10 @@ A NOP send passes the binding check but changes nothing and answers with
 sender epoch, not lost) and sets ``F = V``, and it keeps the last deadline so
 that the flow's deadlines never decrease across a rejoin or a move. A join to
 a closed aggregate completes with ``CST_NOT_OPEN`` and changes nothing. A
-scrub writes the flow row back as it found it.
+scrub writes the flow row back as it found it. A CTX_OPEN writes back the flow
+row it visits, with the lost bit set when the row is bound, not lost and its
+stamp is old against the open's own stamp (:doc:`specification`,
+"Finish-tag validity").
 
 Note that an unbound send still moved V and t_send at stages 4 to 12, because
 its binding is known only at stage 13. V then holds the service up to this
@@ -186,7 +195,7 @@ Output               Contents
 ``send_rsp``         SOP_SEND and SOP_SKIP: status, ctx, flow, deadline, first-hop
                      mark. A failed send carries ``deadline = t``, a skip its own
                      status.
-flow row             SOP_SEND, SOP_JOIN and SOP_SCRUB, with F, binding and last
+flow row             SOP_SEND, SOP_JOIN, SOP_SCRUB and SOP_OPEN, with F, binding and last
                      deadline final
 ``done``             CTX_OPEN, CTX_CLOSE, FLOW_JOIN (``CST_OK`` or
                      ``CST_NOT_OPEN``) and CTX_READ
@@ -252,6 +261,8 @@ operations under the issue hold of the specification and covers:
   another flow, and a join or another aggregate's send one position ahead,
 * the deadline clamp after a rate rise and across FLOW_JOIN to the same and
   to another aggregate,
+* tags retired by an open's visit, also one position ahead of an idle-credit
+  send, and tags far behind V across the 2^64 wrap of its low bits,
 * unbound flows, epoch mismatch, lost bindings and lost finish tags, NOP and
   FIXED aggregates, closed aggregates, skips, memory errors and commands,
 * a wait sweep over r' from 2^13 to 2^37 B/s and leads from 1 byte to

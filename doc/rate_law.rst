@@ -28,7 +28,7 @@ before the step decision, and the step sees the recorded signals.
 ===========  =================================================================
 Operation    Effect at stage 4
 ===========  =================================================================
-SOP_OPEN     The row is rebuilt: cfg = {open 1, mode, port, epoch + 1,
+SOP_OPEN     The row is rebuilt: cfg = {open 1, mode, port, fresh epoch,
              seeded 0, spare 0}, cfg_copy = cfg, r = r_bkt = initial rate,
              r_min = r_min_def << 16, every other field 0 (sig, vt, every
              timestamp, t_bkt).

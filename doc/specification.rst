@@ -76,6 +76,7 @@ Field              Default    Formal    Layout
 ``queue_depth``    4          4         4
 ``scrub_guard``    65,536     64        65,536
 ``log_depth``      32         4         32
+``stamp_w``        24         7         24
 =================  =========  ========  ========
 
 Number formats
@@ -87,7 +88,8 @@ Quantity            Format                                 Field
 Time                64-bit unsigned ns                     ``t_ns``
 Rate r, r_min,      unsigned 38.16 B/s (54 bits)           ``RATE_W``
 r_bkt
-Virtual time V, F   unsigned 56.8 bytes, modulo 2^64       ``VT_W``
+Virtual time V, F   unsigned 74.8 bytes (82 bits), the     ``VT_W``,
+                    top 18 bits kept apart                 ``VT_HIGH_W``
 ece                 13 bits, LSB = 1/32 ecn unit           ``ECE_W``
 Receiver window W   33-bit ns, 2^20 to 2^32                ``WIN_W``
 Integral A          64-bit, ecn times ns                   ``INTEG_W``
@@ -98,9 +100,14 @@ Every elapsed time inside a lane is a saturating difference,
 ``elapsed(t1, t0) = t1 >= t0 ? t1 - t0 : 0``, because two streams interleave
 in the S lane and their timestamps need not be ordered against each other.
 
-Finish tags and V are compared modulo 2^64: ``F`` is ahead of ``V`` when
-``(F - V) mod 2^64 < 2^63``. A flow idle for more than 2^55 bytes of its
-aggregate's service reads as ahead; this is listed in the known issues.
+V and F are 82-bit values. The low 64 bits go through the pacer's datapath
+as before, and the top 18 bits (``vt_high``, ``finish_high``) are stored in
+spare bits of the rows. ``F`` is ahead of ``V`` when ``0 <= F - V < 2^63`` on
+the 82-bit values, and the wait only ever sees that 64-bit lead. V starts at
+0 at every open and grows by at most ``r * dt``, below 2^46 LSB per second at
+the largest rate of the format, so within the 2^64 ns range of ``t_ns`` it
+stays below 2^80.2. The 82-bit values therefore never wrap, and no idle time
+can make an F behind V read as ahead (see "Finish-tag validity").
 
 The capacity code decodes as
 ``decode(c) = (CAP_MANT[c mod 4] << (c >> 2)) >> 14`` with
@@ -191,9 +198,9 @@ Sender row (13 words)
 ====  ==============  =======================================================
 Word  Struct field    Contents
 ====  ==============  =======================================================
-0     ``cfg``         open, mode, port, epoch, seeded
+0     ``cfg``         open, mode, port, epoch (stamp and poisons), seeded
 1     ``cfg_copy``    the same word again
-2     ``sig``         tx_cap, tx_loc, m_prev, tx_ece, ss_done
+2     ``sig``         tx_cap, tx_loc, m_prev, tx_ece, ss_done, vt_high
 3     ``r``           rate, 38.16 B/s
 4     ``r_min``       floor and additive slope base, 38.16 B/s
 5     ``r_bkt``       rate at the start of the damping bucket
@@ -216,8 +223,8 @@ Flow row (3 words)
 ====  ===================  ================================================
 Word  Struct field         Contents
 ====  ===================  ================================================
-0     ``binding``          bound, lost, ctx, epoch
-1     ``finish``           finish tag F, 56.8 bytes
+0     ``binding``          bound, lost, ctx, epoch, finish_high
+1     ``finish``           finish tag F, low 64 bits
 2     ``last_deadline``    last deadline returned to this flow, ns
 ====  ===================  ================================================
 
@@ -233,6 +240,67 @@ Word  Struct field     Contents
 3     ``t_start``      window start
 4     ``t_last``       last arrival
 ====  ===============  =================================================
+
+Finish-tag validity
+-------------------
+
+A send trusts its flow's finish tag when the flow row is bound to the send's
+aggregate, its lost bit is clear and its epoch equals the aggregate's epoch.
+Otherwise the send behaves as one with F = V. So an aggregate must never get
+back an epoch that an old flow row of it still holds, and a tag far behind V
+must never read as ahead. The second is settled by the 82-bit V and F of
+"Number formats". The first works as follows.
+
+An epoch is a stamp (``stamp_w`` bits, in a 24-bit field) and a poison count
+(8 bits). One stamp counter S serves the whole engine. It sits in flops in
+cs_rate and is reset to 0, so no RAM error can reach it. At stage 4 an
+operation takes the fresh epoch {S + 1 mod 2^stamp_w, 0}, and S advances,
+when
+
+* it is a CTX_OPEN, or
+* it is any other operation except ``SOP_SKIP``, its aggregate is open, and
+  either the aggregate's stamp is old (not checked by a scrub, which writes
+  an intact row back unchanged) or the operation found the row poisoned with
+  a poison count that wrapped to 0. This is a renewal.
+
+A stamp is old when ``(S - stamp) mod 2^stamp_w >= 2^(stamp_w - 1)``. A
+poison adds one to the poison count and keeps the stamp. Both configuration
+copies lost close the aggregate, and its next open takes a fresh stamp, so a
+reopen after a lost configuration word never hands out an epoch that an old
+flow row holds. A renewal makes the aggregate's flows read F as V once, as a
+poison does.
+
+Stamps come back after 2^stamp_w steps of S, so old flow rows are swept.
+Every CTX_OPEN also reads and writes back one flow row, the next in turn
+(the pointer wraps at ``num_flow``), because its flow RAM port is otherwise
+idle. If the row is bound, not lost and its stamp is old against the open's
+own stamp, the open sets its lost bit, and nothing else changes. Scrubs do
+not retire tags.
+
+The bound follows from three facts. A tag is written only with a stamp that
+was young at the writer's stage 4, and at most 9 further steps happen before
+its stage 13, so from the write to the step that hands the stamp out again
+there are at least ``L = 2^(stamp_w - 1) - 9`` steps in which the row reads
+as old. ``num_flow`` opens in that run visit every row. The other steps are
+renewals, at most one per aggregate in a run shorter than 2^(stamp_w - 1),
+plus one per 256 poisons of an aggregate. A stale tag can therefore come back
+only with more than ``256 * (L - num_ctx - num_flow)`` poisons in one run of
+L steps:
+
+=======  ===========  ==========  ==============================
+Size     ``stamp_w``  L           Poisons needed in one run of L
+=======  ===========  ==========  ==============================
+default  24           8,388,599   more than 2.14 * 10^9
+layout   24           8,388,599   more than 2.14 * 10^9
+formal   7            55          more than 7,936
+=======  ===========  ==========  ==============================
+
+Every widened field lives in spare bits of words that were already stored,
+so the RAMs keep their widths (13, 3 and 5 words). The epoch grew from 8 to
+32 bits in both configuration copies and in the binding word, which now also
+holds ``finish_high``, and ``vt_high`` fills the signal word's spare bits. The
+flops added are S (24 bits), the visit pointer (14 bits) and one 64-bit
+register of V in cs_pacer.
 
 Hazards and forwarding
 ----------------------
@@ -272,14 +340,15 @@ it stands after every home stage below *p*.
 =================================  ==========  ==============================================
 Field                              Home stage  Written by
 =================================  ==========  ==============================================
-cfg, cfg_copy                      4           CTX_OPEN, CTX_CLOSE, seeding event
+cfg, cfg_copy                      4           CTX_OPEN, CTX_CLOSE, seeding event, renewal
 tx_ece, tx_loc, tx_cap, ss_done,   4           send (local mark), fb_in, CTX_OPEN
 r_min, t_fb, t_loc, t_cap
 t_ctrl, t_send                     4           control step, send (decided at stage 4)
 r, m_prev, r_bkt, t_bkt            6 to 9      control step (loop), CTX_OPEN and the seeding
                                                event (stage 4)
 vt                                 12          send, CTX_OPEN (FLOW_JOIN reads it)
-finish, binding                    13          send, FLOW_JOIN
+vt_high                            13          send (carry of V), CTX_OPEN
+finish, binding                    13          send, FLOW_JOIN, CTX_OPEN (visit)
 last_deadline                      17          send
 =================================  ==========  ==============================================
 
@@ -302,6 +371,7 @@ The views
   loop entry (stepping op)    6               10 to 16
   loop exit (non-stepping)    9               10 to 19
   V                           12              13 to 22
+  vt_high                     13              14 to 23
   F and binding               13              14 to 28
   last deadline               17              18 to 32
   ==========================  ==============  ====================
@@ -328,10 +398,11 @@ The V increment
   branch (dt above the idle cap) reads the flow's F. An older send of the same
   context is at least four positions ahead, because the idle cap is above the
   control interval and the issue hold applies. Position 13 can only hold a
-  FLOW_JOIN or a send of another aggregate on the same flow. A join to an open
-  aggregate makes F read as V, and such a send never changes whether F is
-  valid, so stage 12 reads F from positions 14 to 27 and handles position 13
-  by that rule (:doc:`pacer`).
+  FLOW_JOIN, a CTX_OPEN visiting the flow row or a send of another aggregate
+  on the same flow. A join to an open aggregate makes F read as V, a visit
+  that retires the tag does the same, and such a send never changes whether
+  F is valid, so stage 12 reads F from positions 14 to 27 and handles
+  position 13 by those rules (:doc:`pacer`).
 
 Capacity staleness
   Capacity staleness depends on r, so it is evaluated inside the loop, and a
@@ -358,8 +429,9 @@ reports that figure.
 
 Which operations take part
   Every S-lane operation except ``SOP_SKIP`` reads and writes back its sender
-  row and sets match flags for it. ``SOP_SEND``, ``SOP_JOIN`` and
-  ``SOP_SCRUB`` also read and write back the flow row. An operation that
+  row and sets match flags for it. ``SOP_SEND``, ``SOP_JOIN``, ``SOP_SCRUB``
+  and ``SOP_OPEN`` also read and write back a flow row, an open the one it
+  visits. An operation that
   changes nothing still writes back the row it holds after forwarding, which
   keeps the history uniform. ``SOP_SKIP`` (a send that failed its range or
   timestamp check in cs_evq) touches no row and only returns its send_rsp.

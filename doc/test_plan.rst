@@ -326,6 +326,31 @@ in the requirements.
        reports its rates and hold counts.
      - Throughput target, finding 11
      - Written
+   * - ``stale_tag_reopen``
+     - A flow eight seconds ahead of V, then 256 reopens of its aggregate, where
+       an 8-bit epoch would come back, and its next send at t. A flow of another
+       aggregate keeps its lead.
+     - Finding 20
+     - Written
+   * - ``stale_tag_stamp``
+     - At the small size, where the stamp is 7 bits and 16 flow rows are visited:
+       128 reopens bring the stamp back to a flow's value, a long-lived aggregate
+       renews its stamp while another one is reopened 90 times, and a flow keeps
+       sending across a renewal. Stands in for 2^24 opens at the full size.
+     - Finding 20
+     - Written
+   * - ``stale_tag_idle``
+     - The idle cap at 2^32 - 1 ns and a FIXED rate of 2^38 - 1 B/s, so 46,000
+       sends of one flow put V 0.75 * 2^64 past an idle flow's F, which then
+       sends at t. 20,000 more sends take V across 2^64, and back-to-back
+       packets still queue.
+     - Finding 20
+     - Written
+   * - ``stale_tag_cfg``
+     - Both configuration copies lost after the first and after the third open,
+       then one and three reopens: a flow eight seconds ahead of V sends at t.
+     - Finding 20
+     - Written
    * - ``rtt_fair``
      - The closed loop of two aggregates at 1 ms and 20 ms RTT through a 10 Mbit/s bottleneck
        for 30 simulated seconds, described below, against the floating-point loop model.
