@@ -240,10 +240,11 @@ module cs_pacer
   assign vt_high_old = (vt_pick != '0) ? vt_high_forward : op12_q.srow.sig.vt_high;
 
   // The idle branch reads the flow's F one stage before its home. Positions
-  // 14 and up are final. The operation at position 13 can only be a FLOW_JOIN
-  // or a send of another aggregate, because a same-aggregate send that old
-  // is held at issue. A join leaves F reading as V for this aggregate, and
-  // such a send leaves this aggregate's view of the binding as it was.
+  // 14 and up are final. The operation at position 13 can only be a FLOW_JOIN,
+  // an open visiting the row or a send of another aggregate, because a
+  // same-aggregate send that old is held at issue. A join leaves F reading as
+  // V for this aggregate, a visit may retire the tag, and such a send leaves
+  // this aggregate's view of the binding as it was.
   logic [S_FWD_FLOW:1] idle_pick;
   logic [FROW_W-1:0] idle_forward;
   // The last deadline is not final here and not needed.
@@ -256,7 +257,9 @@ module cs_pacer
   logic finish_valid;
   logic finish_ahead;
   logic [VT_W-1:0] finish;
-  logic [VT_EXT_W-1:0] finish_ext;
+  logic [VT_W:0] finish_lead;
+  logic finish_high_same;
+  logic finish_high_next;
   logic [VT_W-1:0] past_margin;
   logic [VT_W-1:0] plain_vt;
   logic [VT_W-1:0] credit_vt;
@@ -286,8 +289,13 @@ module cs_pacer
       && !idle_row.binding.lost && idle_row.binding.ctx == op12_q.issue.ctx
       && idle_row.binding.epoch == op12_q.srow.cfg.epoch;
   assign finish = idle_row.finish;
-  assign finish_ext = {idle_row.binding.finish_high, finish};
-  assign finish_ahead = finish_valid && cs_ahead(finish_ext, {vt_high_old, vt_old});
+  // Ahead on the 82-bit values, split as at stage 13 so that the high bits
+  // are compared beside the 64-bit subtract
+  assign finish_lead = {1'b0, finish} - {1'b0, vt_old};
+  assign finish_high_same = idle_row.binding.finish_high == vt_high_old;
+  assign finish_high_next = idle_row.binding.finish_high == vt_high_old + VT_HIGH_W'(1);
+  assign finish_ahead = finish_valid && !finish_lead[VT_W-1]
+      && (finish_lead[VT_W] ? finish_high_next : finish_high_same);
 
   // Candidates, formed in parallel
   assign past_margin = finish - vt_old - margin_q;
@@ -339,10 +347,15 @@ module cs_pacer
   logic [VT_W-1:0] vt;
   logic [S_FWD_SEND:1] vt_high_pick;
   logic [VT_HIGH_W-1:0] vt_high_forward13;
+  logic [VT_HIGH_W-1:0] vt_high_base;
+  logic vt_carry;
   logic [VT_HIGH_W-1:0] vt_high;
-  logic [VT_EXT_W-1:0] vt_ext;
-  logic [VT_EXT_W-1:0] tag;
-  logic [VT_EXT_W-1:0] tag_lead;
+  logic [VT_EXT_W-1:0] tag_finish;
+  logic [VT_W:0] tag_lead;
+  logic high_same;
+  logic high_next;
+  logic [VT_EXT_W-1:0] finish_tag_sum;
+  logic [VT_W:0] vt_sum;
   logic [VT_EXT_W-1:0] finish_new;
   logic tag_ahead;
   logic tag_valid;
@@ -383,12 +396,13 @@ module cs_pacer
   end
 
   always_comb begin
-    if (op13_q.issue.op == SOP_OPEN) vt_high = '0;
-    else if (vt_high_pick != '0) vt_high = vt_high_forward13 + VT_HIGH_W'(vt < vt_before_q);
-    else vt_high = op13_q.srow.sig.vt_high + VT_HIGH_W'(vt < vt_before_q);
+    if (op13_q.issue.op == SOP_OPEN) vt_high_base = '0;
+    else if (vt_high_pick != '0) vt_high_base = vt_high_forward13;
+    else vt_high_base = op13_q.srow.sig.vt_high;
   end
 
-  assign vt_ext = {vt_high, vt};
+  assign vt_carry = op13_q.issue.op != SOP_OPEN && vt < vt_before_q;
+  assign vt_high = vt_high_base + VT_HIGH_W'(vt_carry);
 
   // A visit by an open retires a live tag whose stamp has grown old
   assign visit_retire = flow_old.binding.bound && !flow_old.binding.lost && cs_stamp_old(
@@ -401,11 +415,23 @@ module cs_pacer
   assign claim = !flow_old.binding.bound && flow_old.binding.lost;
   assign tag_valid = bound_here && !flow_old.binding.lost
       && flow_old.binding.epoch == config_now.epoch;
-  assign tag = tag_valid ? {flow_old.binding.finish_high, flow_old.finish} : vt_ext;
-  assign tag_lead = tag - vt_ext;
-  assign tag_ahead = tag_lead[VT_EXT_W-1:VT_W-1] == '0;
+
+  // F is ahead when F - V on the low 64 bits is below 2^63 and the high bits
+  // of F equal those of V plus the borrow. The high bits are compared beside
+  // the 64-bit subtract, so that the wider tag adds only a select behind it.
+  // A carry and a borrow together need V below 2^57 and the low lead below
+  // 2^63, which cannot both hold, so that case never reads as ahead.
+  assign tag_finish = {flow_old.binding.finish_high, flow_old.finish};
+  assign tag_lead = {1'b0, flow_old.finish} - {1'b0, vt};
+  assign high_same = flow_old.binding.finish_high == vt_high_base;
+  assign high_next = flow_old.binding.finish_high == vt_high_base + VT_HIGH_W'(1);
+  assign tag_ahead = tag_valid && !tag_lead[VT_W-1]
+      && ((vt_carry ^ tag_lead[VT_W]) ? high_next : !vt_carry && high_same);
   assign bytes_scaled = VT_W'(op13_q.issue.bytes) << BYTE_FRAC_W;
-  assign finish_new = (tag_ahead ? tag : vt_ext) + VT_EXT_W'(bytes_scaled);
+  assign finish_tag_sum = tag_finish + VT_EXT_W'(bytes_scaled);
+  assign vt_sum = {1'b0, vt} + (VT_W + 1)'(bytes_scaled);
+  assign finish_new = tag_ahead ? finish_tag_sum
+      : {vt_high_base + VT_HIGH_W'(vt_carry) + VT_HIGH_W'(vt_sum[VT_W]), vt_sum[VT_W-1:0]};
 
   always_comb begin
     binding_new = '0;

@@ -567,14 +567,6 @@ package cs_pkg;
     return (stamp + 1'b1) & mask;
   endfunction
 
-  // F is ahead of V when F - V, on the extended values, lies in [0, 2^63)
-  function automatic logic cs_ahead(input logic [VT_EXT_W-1:0] finish,
-                                    input logic [VT_EXT_W-1:0] vt);
-    logic [VT_EXT_W-1:0] difference;
-    difference = finish - vt;
-    return difference < (VT_EXT_W'(1) << (VT_W - 1));
-  endfunction
-
   // Quarter-log2 mantissas, round(2^14 * 2^(k/4))
   localparam logic [14:0] CAP_MANT[4] = '{15'd16384, 15'd19484, 15'd23170, 15'd27554};
 

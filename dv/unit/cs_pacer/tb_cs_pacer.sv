@@ -819,6 +819,15 @@ module tb_cs_pacer;
     send(16, 48, t + 6 * MS, 1500, 20);
     send(16, 49, t + 6 * MS + 1, 1500);
     send(16, 50, t + 6 * MS + 2, 1500);
+
+    // The send's own V step crosses 2^64, with F ahead after it and behind it
+    make_context(17, MODE_MBECN, rate_of(64'd1 << 20), -64'd1000, t);
+    make_context(18, MODE_MBECN, rate_of(64'd1 << 20), -64'd1000, t);
+    poke_flow(51, bound_row(17, EPOCH_W'(18), (VT_EXT_W'(1) << 64) + 1000000000, 0));
+    poke_flow(52, bound_row(18, EPOCH_W'(19), (VT_EXT_W'(1) << 64) + 100, 0));
+    send(17, 51, t + 10000, 1500, 20);
+    send(18, 52, t + 10000, 1500);
+    send(17, 51, t + 10001, 1500);
   endtask
 
   // Wait accuracy over r' from 2^13 to 2^37 B/s and leads from 1 byte up
