@@ -340,10 +340,10 @@ in the requirements.
      - Finding 20
      - Written
    * - ``stale_tag_idle``
-     - The idle cap at 2^32 - 1 ns and a FIXED rate of 2^38 - 1 B/s, so 46,000
-       sends of one flow put V 0.75 * 2^64 past an idle flow's F, which then
-       sends at t. 20,000 more sends take V across 2^64, and back-to-back
-       packets still queue.
+     - A FIXED rate of 2^37 B/s and one send every 3.8 s under an idle cap of
+       2^32 - 1 ns, so 70,000 sends of one flow put V 0.507 * 2^64 past an
+       idle flow's F, which then sends at t, and back-to-back packets still
+       queue. V crossing 2^64 is covered by the unit test of cs_pacer.
      - Finding 20
      - Written
    * - ``stale_tag_cfg``

@@ -51,6 +51,7 @@ package cs_tb_pkg;
   `include "cs_test_error_flood_full.svh"
   `include "cs_test_throughput_strict.svh"
   `include "cs_test_rtt_fair.svh"
+  `include "cs_test_stale_tag.svh"
   `include "cs_test_list.svh"
 
 endpackage

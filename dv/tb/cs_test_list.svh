@@ -28,6 +28,10 @@ function automatic cs_test cs_test_create(string name);
   cs_test_floor_idle floor_idle;
   cs_test_cap_revert cap_revert;
   cs_test_flow_move flow_move;
+  cs_test_stale_tag_reopen stale_tag_reopen;
+  cs_test_stale_tag_stamp stale_tag_stamp;
+  cs_test_stale_tag_idle stale_tag_idle;
+  cs_test_stale_tag_cfg stale_tag_cfg;
   cs_test_wait_sweep wait_sweep;
   cs_test_rx_corners rx_corners;
   cs_test_ece_sweep ece_sweep;
@@ -165,6 +169,22 @@ function automatic cs_test cs_test_create(string name);
     "answer_bound": begin
       answer_bound = new;
       return answer_bound;
+    end
+    "stale_tag_reopen": begin
+      stale_tag_reopen = new;
+      return stale_tag_reopen;
+    end
+    "stale_tag_stamp": begin
+      stale_tag_stamp = new;
+      return stale_tag_stamp;
+    end
+    "stale_tag_idle": begin
+      stale_tag_idle = new;
+      return stale_tag_idle;
+    end
+    "stale_tag_cfg": begin
+      stale_tag_cfg = new;
+      return stale_tag_cfg;
     end
     default: return null;
   endcase
