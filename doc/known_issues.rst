@@ -88,8 +88,13 @@ Deviations and limits of the design
 * The forwarding proof leaves the epoch out of the compared fields, because
   its harness does not model the engine-wide stamp counter. The top-level
   scoreboard checks the epoch of every sender row written back.
-* The stamp age compare of a renewal sits behind the stage-4 forwarding
-  multiplexer in cs_rate. Synthesis has not been run on it yet.
+* The wider finish tags and the stamp logic cost timing margin in cs_pacer.
+  ``make synth-units SYNTH_UNITS=cs_pacer`` gives a slack of -0.3 ps on the
+  stage-13 path from V to the flow row (+10.3 ps before) and +60.6 ps at
+  stage 12 (+26.9 ps before), with 43,404 cells against 42,502. Repeated runs
+  of unchanged logic moved single paths by up to 100 ps, so these figures
+  are rough. cs_rate showed no change beyond that spread (84,591 cells
+  against 84,291).
 * The read monitor of the memory-error tests does not see the flow row that
   a CTX_OPEN visits, because cs_ctxmem picks it after issue. A flip placed in
   that row while an open is in flight would be counted wrongly. The current

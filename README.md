@@ -90,5 +90,5 @@ requirements. Misses are listed in `doc/known_issues.rst`.
 | Mutants | 30 one-line faults, at most two waived | 28 killed, 2 waived | `make mutants` |
 | Proofs at 8 aggregates and 16 flows | queues, answer bound, pacer_order, rate bounds, forwarding | all five proven by k-induction, scope and depth in `formal/README.rst` | `make formal` |
 
-`make test` runs 58 unit and top-level tests and the closed loop, which is
+`make test` runs 62 unit and top-level tests and the closed loop, which is
 listed as a known issue. No layout has been run yet.
