@@ -463,7 +463,10 @@ receiver row                The estimator restarts fresh, like after CTX_OPEN.
 A single-bit error is corrected, written back and counted. An error in a row
 that an older operation in flight is about to overwrite is counted and has no
 other effect. The scrubber finds errors in rows that traffic does not touch,
-in idle cycles, and its findings take the same outcome as an event's.
+in idle cycles, and its findings take the same outcome as an event's. Every
+CTX_OPEN also reads one flow row, in turn, to retire old finish tags
+(:doc:`specification`, "Finish-tag validity"), so an error in that row is
+found, logged and repaired by the open in the same way.
 
 When requests meet
 ------------------
