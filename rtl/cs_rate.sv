@@ -223,7 +223,7 @@ module cs_rate
     recorded.srow = held;
     if (renew) begin
       recorded.srow.cfg.epoch = '{stamp: stamp_fresh, poisons: '0};
-      recorded.srow.cfg_copy  = recorded.srow.cfg;
+      recorded.srow.cfg_copy.epoch = recorded.srow.cfg.epoch;
     end
     recorded.frow = in_frow_i;
     recorded.mem = in_mem_i;

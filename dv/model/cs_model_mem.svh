@@ -70,7 +70,7 @@ function cs_srow_t cs_model::s_hold(int unsigned ctx, output cs_s_mem_t mem, inp
                        || (mem.send_poison && row.cfg.epoch.poisons == '0))) begin
     stamp_now = cs_stamp_next(stamp_now, cfg.stamp_w);
     row.cfg.epoch = '{stamp: stamp_now, poisons: '0};
-    row.cfg_copy = row.cfg;
+    row.cfg_copy.epoch = row.cfg.epoch;
   end
   return row;
 endfunction

@@ -256,7 +256,7 @@ package tb_cs_rate_pkg;
               || (poisoned && row.cfg.epoch.poisons == '0))) begin
         stamp_now = cs_stamp_next(stamp_now, CS_CFG_DEFAULT.stamp_w);
         row.cfg.epoch = '{stamp: stamp_now, poisons: '0};
-        row.cfg_copy = row.cfg;
+        row.cfg_copy.epoch = row.cfg.epoch;
       end
 
       case (issue.op)
