@@ -482,6 +482,9 @@ it has gone ``scrub_guard`` cycles (65,536 by default) without a scrub, with
 scrubbing enabled, its ``STATUS`` bit (7 for the send lane, 8 for the receive
 lane) is high until the lane's next scrub. The bit follows the lane one cycle
 late, so it falls in the second cycle after that scrub.
+Every CTX_OPEN also reads one flow row, in turn, to retire old finish tags
+(:doc:`specification`, "Finish-tag validity"), so an error in that row is
+found, logged and repaired by the open in the same way.
 
 When requests meet
 ------------------

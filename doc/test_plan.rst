@@ -388,6 +388,31 @@ in the requirements.
        after the traffic.
      - Throughput target with no credit slack, scrub progress rule
      - Written
+   * - ``stale_tag_reopen``
+     - A flow eight seconds ahead of V, then 256 reopens of its aggregate, where
+       an 8-bit epoch would come back, and its next send at t. A flow of another
+       aggregate keeps its lead.
+     - Finding 22
+     - Written
+   * - ``stale_tag_stamp``
+     - At the small size, where the stamp is 7 bits and 16 flow rows are visited:
+       128 reopens bring the stamp back to a flow's value, a long-lived aggregate
+       renews its stamp while another one is reopened 90 times, and a flow keeps
+       sending across a renewal. Stands in for 2^24 opens at the full size.
+     - Finding 22
+     - Written
+   * - ``stale_tag_idle``
+     - A FIXED rate of 2^37 B/s and one send every 3.8 s under an idle cap of
+       2^32 - 1 ns, so 70,000 sends of one flow put V 0.507 * 2^64 past an
+       idle flow's F, which then sends at t, and back-to-back packets still
+       queue. V crossing 2^64 is covered by the unit test of cs_pacer.
+     - Finding 22
+     - Written
+   * - ``stale_tag_cfg``
+     - Both configuration copies lost after the first and after the third open,
+       then one and three reopens: a flow eight seconds ahead of V sends at t.
+     - Finding 22
+     - Written
    * - ``rtt_fair``
      - The closed loop of two aggregates at 1 ms and 20 ms RTT through a 10 Mbit/s bottleneck
        for 30 simulated seconds, described below, against the floating-point loop model.
