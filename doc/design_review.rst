@@ -180,3 +180,19 @@ covers the row, or says that none does yet.
        ``STATUS``, and a lane that is busy in every cycle is not scrubbed
        (listed in the known issues).
      - ``zero_slack`` and the unit test of cs_evq.
+   * - 22
+     - A finish tag came back valid after it had gone stale, and the flow's
+       next deadline landed seconds to days late: after 256 reopens of the
+       aggregate (the 8-bit epoch wrapped), after more than 2^55 bytes of
+       the aggregate's service (F behind V read as ahead modulo 2^64), and
+       after both configuration copies were lost (the epoch restarted at 0
+       and a reopen handed out one an old flow row held).
+     - High
+     - Epochs take their stamp from one engine-wide counter in flops, stepped
+       by every open and by a renewal when an aggregate's stamp grows old.
+       Every open visits one flow row in turn and retires a tag whose stamp
+       is old. V and F carry 18 more bits, so their compare never wraps. The
+       specification, "Finish-tag validity", states the rule and its bound.
+     - ``stale_tag_reopen``, ``stale_tag_stamp`` (7-bit stamp at the small
+       size), ``stale_tag_idle``, ``stale_tag_cfg``, ``dbe_cfg_copy`` and the
+       unit tests of cs_pacer, cs_ctxmem and cs_rate.

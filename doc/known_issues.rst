@@ -176,16 +176,29 @@ Deviations and limits of the design
   without a pull. The document does not say what a bucket does across an
   idle gap. A pull there would draw the rate a quarter of the way back to its
   value at the last restart, before the gap.
-* V and the finish tags compare modulo 2^64 in 56.8 bytes. A flow idle for more
-  than 2^55 bytes of its aggregate's service (three days at 2^37 B/s) reads as
-  ahead of V.
-* The epoch is 8 bits, so a flow that has not sent since 256 reopens of its
-  aggregate can find its old finish tag valid again.
 * A double-bit error in a flow row's last-deadline word restarts that flow's
   last deadline at 0, so its next deadline may be earlier than the last one
   returned.
-* A double-bit error in both copies of a sender configuration word closes the
-  aggregate with epoch 0.
+* An aggregate that stays open while 2^23 other epoch stamps are handed out
+  (opens of other aggregates and renewals) renews its own stamp at its next
+  operation, and its flows then read F as V once, as after a poison. This
+  keeps the finish-tag bound of the specification ("Finish-tag validity"),
+  which holds unless more than 2.1 * 10^9 poisons fall in one run of 2^23
+  stamps.
+* The forwarding proof leaves the epoch out of the compared fields, because
+  its harness does not model the engine-wide stamp counter. The top-level
+  scoreboard checks the epoch of every sender row written back.
+* The wider finish tags and the stamp logic cost timing margin in cs_pacer.
+  ``make synth-units SYNTH_UNITS=cs_pacer`` gives a slack of -0.3 ps on the
+  stage-13 path from V to the flow row (+10.3 ps before) and +60.6 ps at
+  stage 12 (+26.9 ps before), with 43,404 cells against 42,502. Repeated runs
+  of unchanged logic moved single paths by up to 100 ps, so these figures
+  are rough. cs_rate showed no change beyond that spread (84,591 cells
+  against 84,291).
+* The read monitor of the memory-error tests does not see the flow row that
+  a CTX_OPEN visits, because cs_ctxmem picks it after issue. A flip placed in
+  that row while an open is in flight would be counted wrongly. The current
+  tests place no flip there.
 * ``deadline_ns`` is in whole ns, so a wait below about 2 us can only meet the
   2^-12 relative target within the 0.5 ns of rounding that the interface
   allows.

@@ -7,11 +7,8 @@
 module cs_pacer
   import cs_pkg::*;
 #(
-    // Sizes do not change the pacer. The parameter keeps the port list of
-    // the send-lane units alike.
-    /* verilator lint_off UNUSEDPARAM */
+    // Only the stamp width is read here.
     parameter cs_cfg_t CFG = CS_CFG_DEFAULT
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                               clk_i,
     // The assertions' disable iff reads as a synchronous use to the linter.
@@ -109,13 +106,6 @@ module cs_pacer
 
   function automatic logic [WORD_W-1:0] half_mask(logic [1:0] select);
     return {{(WORD_W / 2) {select[1]}}, {(WORD_W / 2) {select[0]}}};
-  endfunction
-
-  // F is ahead of V when (F - V) mod 2^64 is below 2^63
-  function automatic logic ahead(logic [VT_W-1:0] finish, logic [VT_W-1:0] vt);
-    logic [VT_W-1:0] difference;
-    difference = finish - vt;
-    return !difference[VT_W-1];
   endfunction
 
   // Late stages carry only what the wait, the clamp and the answers need
@@ -262,7 +252,7 @@ module cs_pacer
   assign burst = (service > packet) ? service : packet;
 
   // Forwarding picks of stage 12, one stage early
-  logic [S_FWD_SEND:0] vt_pick_q[2];
+  logic [S_FWD_SEND:0] vt_pick_q[3];
   logic [S_FWD_FLOW:0] idle_pick_q[FROW_WORDS];
 
   always_ff @(posedge clk_i) begin
@@ -271,7 +261,7 @@ module cs_pacer
       increment_q <= increment;
       burst_q <= burst;
       idle_q <= op11_q.dt_send > T_W'(idle_cap_q);
-      for (int copy = 0; copy < 2; copy++) begin
+      for (int copy = 0; copy < 3; copy++) begin
         vt_pick_q[copy] <= pick_send(op11_q.match_send);
       end
       for (int copy = 0; copy < FROW_WORDS; copy++) begin
@@ -293,22 +283,40 @@ module cs_pacer
     end
   end
 
+  // The high bits of V have their home at stage 13. Only the idle branch
+  // reads them here, and no send of the same aggregate sits at position 13
+  // then, so positions 13 to 22 hold final values like those of V.
+  logic [VT_HIGH_W-1:0] vt_high_old;
+
+  always_comb begin
+    vt_high_old = op12_q.srow.sig.vt_high & {VT_HIGH_W{vt_pick_q[2][0]}};
+    for (int k = 1; k <= S_FWD_SEND; k++) begin
+      vt_high_old |= send_view_i[S_VHOME+k].sig.vt_high & {VT_HIGH_W{vt_pick_q[2][k]}};
+    end
+  end
+
   // The idle branch reads the flow's F one stage before its home. Positions
-  // 14 and up are final. The operation at position 13 can only be a FLOW_JOIN
-  // or a send of another aggregate, because a same-aggregate send that old
-  // is held at issue. A join leaves F reading as V for this aggregate, and
-  // such a send leaves this aggregate's view of the binding as it was.
+  // 14 and up are final. The operation at position 13 can only be a FLOW_JOIN,
+  // an open visiting the row or a send of another aggregate, because a
+  // same-aggregate send that old is held at issue. A join leaves F reading as
+  // V for this aggregate, a visit may retire the tag, and such a send leaves
+  // this aggregate's view of the binding as it was.
   logic [FROW_W-1:0] idle_any;
   // The last deadline is not final here and not needed.
   /* verilator lint_off UNUSEDSIGNAL */
   cs_frow_t idle_row;
   /* verilator lint_on UNUSEDSIGNAL */
   logic joined_ahead;
+  logic idle_stamp_old;
+  logic retired_ahead;
   logic finish_valid;
   logic finish_ahead;
   logic [VT_W-1:0] finish;
   logic margin_positive;
   logic increment_short;
+  logic [VT_W:0] finish_lead;
+  logic finish_high_same;
+  logic finish_high_next;
   logic [VT_W-1:0] past_margin;
   logic [VT_W-1:0] plain_vt;
   logic [VT_W-1:0] credit_vt;
@@ -329,11 +337,23 @@ module cs_pacer
   assign idle_row = cs_frow_t'(idle_any);
   assign joined_ahead = op12_q.match_flow[1] && valid_q[S_FHOME]
       && op13_q.issue.op == SOP_JOIN && op13_q.srow.cfg.open;
-  assign finish_valid = !joined_ahead && idle_row.binding.bound && !idle_row.binding.lost
-      && idle_row.binding.ctx == op12_q.issue.ctx
+  // An open at position 13 visits this flow row and may retire its tag
+  assign idle_stamp_old = cs_stamp_old(
+      op13_q.srow.cfg.epoch.stamp, idle_row.binding.epoch.stamp, CFG.stamp_w
+  );
+  assign retired_ahead = op12_q.match_flow[1] && valid_q[S_FHOME] && op13_q.issue.op == SOP_OPEN
+      && idle_row.binding.bound && !idle_row.binding.lost && idle_stamp_old;
+  assign finish_valid = !joined_ahead && !retired_ahead && idle_row.binding.bound
+      && !idle_row.binding.lost && idle_row.binding.ctx == op12_q.issue.ctx
       && idle_row.binding.epoch == op12_q.srow.cfg.epoch;
   assign finish = idle_row.finish;
-  assign finish_ahead = finish_valid && ahead(finish, vt_old);
+  // Ahead on the 82-bit values, split as at stage 13 so that the high bits
+  // are compared beside the 64-bit subtract
+  assign finish_lead = {1'b0, finish} - {1'b0, vt_old};
+  assign finish_high_same = idle_row.binding.finish_high == vt_high_old;
+  assign finish_high_next = idle_row.binding.finish_high == vt_high_old + VT_HIGH_W'(1);
+  assign finish_ahead = finish_valid && !finish_lead[VT_W-1]
+      && (finish_lead[VT_W] ? finish_high_next : finish_high_same);
 
   // Candidates, formed in parallel. The compares of inc and burst read only
   // registers, so they run beside the forwarding mux of V.
@@ -363,14 +383,25 @@ module cs_pacer
   end
 
   logic [S_FWD_FLOW:0] flow_pick_q[FROW_WORDS];
+  logic [S_FWD_SEND:1] vt_high_pick_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[S_VHOME]) begin
       op13_q <= op12_q;
       op13_q.srow.vt <= vt_new;
+      vt_high_pick_q <= nearest_send(op12_q.match_send);
       for (int copy = 0; copy < FROW_WORDS; copy++) begin
         flow_pick_q[copy] <= pick_flow(op12_q.match_flow);
       end
+    end
+  end
+
+  // V before this operation, for the carry into the high bits at stage 13
+  logic [VT_W-1:0] vt_before_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[S_VHOME]) begin
+      vt_before_q <= vt_old;
     end
   end
 
@@ -381,9 +412,20 @@ module cs_pacer
   logic [FROW_W-1:0] flow_any;
   cs_frow_t flow_old;
   logic [VT_W-1:0] vt;
-  logic [VT_W-1:0] tag;
-  logic [VT_W-1:0] tag_lead;
+  logic [VT_HIGH_W-1:0] vt_high_forward13;
+  logic [VT_HIGH_W-1:0] vt_high_base;
+  logic vt_carry;
+  logic [VT_HIGH_W-1:0] vt_high;
+  logic [VT_EXT_W-1:0] tag_finish;
+  logic [VT_W:0] tag_lead;
+  logic high_same;
+  logic high_next;
+  logic [VT_EXT_W-1:0] finish_tag_sum;
+  logic [VT_W:0] vt_sum;
+  logic [VT_EXT_W-1:0] finish_new;
+  logic tag_ahead;
   logic tag_valid;
+  logic visit_retire;
   logic bound_here;
   logic claim;
   logic is_send;
@@ -408,6 +450,29 @@ module cs_pacer
 
   assign flow_old = cs_frow_t'(flow_any);
   assign vt = op13_q.srow.vt;
+
+  // High bits of V: taken from the nearest older operation of the aggregate,
+  // plus the carry of this operation's own V step. An open starts from zero.
+  always_comb begin
+    vt_high_forward13 = '0;
+    for (int k = 1; k <= S_FWD_SEND; k++) begin
+      vt_high_forward13 |= send_view_i[S_FHOME+k].sig.vt_high & {VT_HIGH_W{vt_high_pick_q[k]}};
+    end
+  end
+
+  always_comb begin
+    if (op13_q.issue.op == SOP_OPEN) vt_high_base = '0;
+    else if (vt_high_pick_q != '0) vt_high_base = vt_high_forward13;
+    else vt_high_base = op13_q.srow.sig.vt_high;
+  end
+
+  assign vt_carry = op13_q.issue.op != SOP_OPEN && vt < vt_before_q;
+  assign vt_high = vt_high_base + VT_HIGH_W'(vt_carry);
+
+  // A visit by an open retires a live tag whose stamp has grown old
+  assign visit_retire = flow_old.binding.bound && !flow_old.binding.lost && cs_stamp_old(
+      config_now.epoch.stamp, flow_old.binding.epoch.stamp, CFG.stamp_w
+  );
   assign config_now = op13_q.srow.cfg;
   assign is_send = op13_q.issue.op == SOP_SEND;
   assign open_send = is_send && op13_q.status == ST_OK;
@@ -415,9 +480,23 @@ module cs_pacer
   assign claim = !flow_old.binding.bound && flow_old.binding.lost;
   assign tag_valid = bound_here && !flow_old.binding.lost
       && flow_old.binding.epoch == config_now.epoch;
-  assign tag = tag_valid ? flow_old.finish : vt;
-  assign tag_lead = tag - vt;
+
+  // F is ahead when F - V on the low 64 bits is below 2^63 and the high bits
+  // of F equal those of V plus the borrow. The high bits are compared beside
+  // the 64-bit subtract, so that the wider tag adds only a select behind it.
+  // A carry and a borrow together need V below 2^57 and the low lead below
+  // 2^63, which cannot both hold, so that case never reads as ahead.
+  assign tag_finish = {flow_old.binding.finish_high, flow_old.finish};
+  assign tag_lead = {1'b0, flow_old.finish} - {1'b0, vt};
+  assign high_same = flow_old.binding.finish_high == vt_high_base;
+  assign high_next = flow_old.binding.finish_high == vt_high_base + VT_HIGH_W'(1);
+  assign tag_ahead = tag_valid && !tag_lead[VT_W-1]
+      && ((vt_carry ^ tag_lead[VT_W]) ? high_next : !vt_carry && high_same);
   assign bytes_scaled = VT_W'(op13_q.issue.bytes) << BYTE_FRAC_W;
+  assign finish_tag_sum = tag_finish + VT_EXT_W'(bytes_scaled);
+  assign vt_sum = {1'b0, vt} + (VT_W + 1)'(bytes_scaled);
+  assign finish_new = tag_ahead ? finish_tag_sum
+      : {vt_high_base + VT_HIGH_W'(vt_carry) + VT_HIGH_W'(vt_sum[VT_W]), vt_sum[VT_W-1:0]};
 
   always_comb begin
     binding_new = '0;
@@ -446,20 +525,23 @@ module cs_pacer
     end else if (open_send && op13_q.advance) begin
       late13.paced = 1'b1;
       late13.frow.binding = binding_new;
-      if (!tag_lead[VT_W-1]) begin
-        late13.frow.finish = tag + bytes_scaled;
-      end else begin
-        late13.frow.finish = vt + bytes_scaled;
-      end
+      late13.frow.binding.finish_high = finish_new[VT_EXT_W-1:VT_W];
+      late13.frow.finish = finish_new[VT_W-1:0];
     end
 
     if (op13_q.issue.op == SOP_JOIN) begin
       if (config_now.open) begin
         late13.frow.binding = binding_new;
-        late13.frow.finish  = vt;
+        late13.frow.binding.finish_high = vt_high;
+        late13.frow.finish = vt;
       end else begin
         late13.done.status = CST_NOT_OPEN;
       end
+    end
+
+    // Sweep visit of an open
+    if (op13_q.issue.op == SOP_OPEN && visit_retire) begin
+      late13.frow.binding.lost = 1'b1;
     end
 
     // Command results
@@ -496,7 +578,7 @@ module cs_pacer
   logic [VT_W-1:0] lead;
   logic [VT_W-1:0] lead_q;
 
-  assign lead = (late13.paced && !tag_lead[VT_W-1]) ? tag_lead : '0;
+  assign lead = (late13.paced && tag_ahead) ? tag_lead[VT_W-1:0] : '0;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[S_FHOME]) begin
@@ -507,7 +589,10 @@ module cs_pacer
 
   assign wb_send_valid_o = valid_q[S_WB_SEND] && !(op13_q.issue.op inside {SOP_SKIP, SOP_NONE});
   assign wb_send_ctx_o   = op13_q.issue.ctx;
-  assign wb_send_row_o   = op13_q.srow;
+  always_comb begin
+    wb_send_row_o = op13_q.srow;
+    wb_send_row_o.sig.vt_high = vt_high;
+  end
 
   // ---------------------------------------------------------------------------
   // Stage 14: normalize the lead, fold 10^9 into 1/r'
@@ -704,7 +789,8 @@ module cs_pacer
   assign send_rsp_o.deadline_ns = last.deadline;
   assign send_rsp_o.first_hop_mark = last.first_hop_mark;
 
-  assign wb_flow_valid_o = valid_q[S_WB_FLOW] && (last.op inside {SOP_SEND, SOP_JOIN, SOP_SCRUB});
+  assign wb_flow_valid_o = valid_q[S_WB_FLOW]
+      && (last.op inside {SOP_SEND, SOP_JOIN, SOP_SCRUB, SOP_OPEN});
   assign wb_flow_idx_o = last.flow;
   assign wb_flow_row_o = last.frow;
 

@@ -56,6 +56,7 @@ package cs_tb_pkg;
   `include "cs_test_zero_slack.svh"
   `include "cs_test_rtt_fair.svh"
   `include "cs_test_slope.svh"
+  `include "cs_test_stale_tag.svh"
   `include "cs_test_list.svh"
 
 endpackage
