@@ -628,6 +628,7 @@ module cs_evq
   logic [IDLE_W-1:0] e_idle_q;
   logic              queues_empty;
   logic              lanes_drained;
+  logic              transfer_in;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -657,7 +658,12 @@ module cs_evq
       && r_order_empty && !cmd_busy_q;
   assign lanes_drained = (s_idle_q == IDLE_W'(S_DRAIN)) && (r_idle_q == IDLE_W'(R_DRAIN))
       && (e_idle_q == IDLE_W'(E_DRAIN));
-  assign quiesce_ack_o = quiesce_req_i && queues_empty && lanes_drained;
+
+  // No acknowledge in a cycle that accepts a transfer. Such an event would be
+  // checked against the old set (the send's first-hop marks use fb_floor) and
+  // issue under the new one.
+  assign transfer_in = send_valid_i || fb_valid_i || rx_valid_i || egr_valid_i;
+  assign quiesce_ack_o = quiesce_req_i && queues_empty && lanes_drained && !transfer_in;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -14,7 +14,7 @@ module tb_cs_evq;
   localparam int S_WINDOW = 3;
   localparam int R_WINDOW = 6;
   localparam int S_DRAIN = 19;
-  localparam int R_DRAIN = 16;
+  localparam int R_DRAIN = 18;
   localparam int E_DRAIN = 10;
   localparam int MARK_DELAY = 2;
 
@@ -205,6 +205,7 @@ module tb_cs_evq;
   int                    fb_with_send;
   int                    cmd_behind_event;
   int                    quiesce_acks;
+  int                    acks_held_by_transfer;
   longint                send_issue_cycles[           $];
   longint                rx_issue_cycles  [           $];
 
@@ -643,6 +644,10 @@ module tb_cs_evq;
         && e_queue.size() == 0 && !cmd_busy && cycle - s_last_issue >= S_DRAIN
         && cycle - r_last_issue >= R_DRAIN && cycle - e_last_issue >= E_DRAIN;
     foreach (s_queue[i]) if (s_queue[i].accepted >= cycle) ack_expected = 1'b0;
+    if (ack_expected && (send_valid || fb_valid || rx_valid || egr_valid)) begin
+      ack_expected = 1'b0;
+      acks_held_by_transfer++;
+    end
     if (quiesce_ack !== ack_expected) begin
       fail($sformatf("quiesce_ack_o %b, expected %b", quiesce_ack, ack_expected));
     end
@@ -1125,6 +1130,22 @@ module tb_cs_evq;
       if (credit_count[c] == earlier[c]) fail("owed credits not returned");
     end
     wait_cycles(200);
+
+    // Sparse sources that still hold credits, so that a transfer meets the
+    // cycle in which the acknowledge would otherwise rise
+    rate = '{3, 3, 3, 3};
+    error_rate = 0;
+    for (int load = 0; load < 60; load++) begin
+      acks = quiesce_acks;
+      quiesce_req = 1'b1;
+      for (int wait_count = 0; wait_count < 400 && quiesce_acks == acks; wait_count++) begin
+        wait_cycles(1);
+      end
+      if (quiesce_acks == acks) fail("no quiesce acknowledge with sparse sources");
+      quiesce_req = 1'b0;
+      wait_cycles($urandom_range(60, 20));
+    end
+    check_at_least("acknowledges held by a transfer", acks_held_by_transfer, 1);
     traffic_off();
     wait_idle();
   endtask
@@ -1233,8 +1254,8 @@ module tb_cs_evq;
              discards[CH_EGR]);
     $display("hold cycles: S %0d, R %0d; scrubs in held cycles %0d; starved cycles S %0d, R %0d",
              s_hold_cycles, r_hold_cycles, held_scrubs, starved_cycles[0], starved_cycles[1]);
-    $display("commands %0d (both lanes %0d, reads %0d); quiesce acks %0d", cmds_accepted,
-             cmds_both, reads_issued, quiesce_acks);
+    $display("commands %0d (both lanes %0d, reads %0d); quiesce acks %0d, held by a transfer %0d",
+             cmds_accepted, cmds_both, reads_issued, quiesce_acks, acks_held_by_transfer);
     check_at_least("send skips for range", skips_range, 10);
     check_at_least("send skips for regression", skips_regress, 10);
     check_at_least("fb_in ece discards", ece_discards, 10);
