@@ -124,8 +124,13 @@ class cs_env;
     if (obs.s_valid) sb.observe_issue(obs.s_issue);
     sb.observe_wb(obs.wb_send_valid, obs.wb_send_ctx, obs.wb_send_row);
 
-    // A swap in this cycle comes ahead of its acceptances
-    if (obs.quiesce_ack) sb.param_swap();
+    // The swap takes effect at the end of a cycle that accepts no transfer,
+    // so the order against this cycle's acceptances does not matter
+    if (obs.quiesce_ack) begin
+      if (vif.send_valid || vif.fb_valid || vif.rx_valid || vif.egr_valid)
+        tb_error("quiesce acknowledged in a cycle that accepts a transfer");
+      sb.param_swap();
+    end
 
     // Transfers accepted in this cycle, fb_in ahead of send_req
     if (vif.fb_valid) sb.accept_fb(vif.fb_in);

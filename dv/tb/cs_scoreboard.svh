@@ -168,8 +168,9 @@ class cs_scoreboard;
     s_pending.push_back(p);
   endfunction
 
-  // The block swaps sets in the first quiesced cycle with every queue and lane
-  // empty. Events accepted from that cycle on run under the new set.
+  // The block swaps sets at the end of the first quiesced cycle with every
+  // queue and lane empty and no transfer arriving. Later events run under the
+  // new set.
   function void param_swap();
     logic [15:0] violations;
     if (!load_due) begin

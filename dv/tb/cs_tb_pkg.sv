@@ -34,6 +34,7 @@ package cs_tb_pkg;
   `include "cs_test_param_load_traffic.svh"
   `include "cs_test_param_load_live.svh"
   `include "cs_test_rate_max.svh"
+  `include "cs_test_quiesce_edge.svh"
   `include "cs_test_error_flood.svh"
   `include "cs_test_throughput.svh"
   `include "cs_test_answer_bound.svh"

@@ -38,6 +38,7 @@ function automatic cs_test cs_test_create(string name);
   cs_test_zero_slack zero_slack;
   cs_test_param_load_live param_load_live;
   cs_test_rate_max rate_max;
+  cs_test_quiesce_edge quiesce_edge;
   case (name)
     "smoke_send": begin
       smoke_send = new;
@@ -190,6 +191,10 @@ function automatic cs_test cs_test_create(string name);
     "rate_max": begin
       rate_max = new;
       return rate_max;
+    end
+    "quiesce_edge": begin
+      quiesce_edge = new;
+      return quiesce_edge;
     end
     default: return null;
   endcase
