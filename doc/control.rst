@@ -233,15 +233,17 @@ Quiesce and swap
 the acknowledge the staged set and its derived constants are copied to the
 active set and the command completes, so from the next cycle ``params_o`` and
 ``derived_o`` carry the new set, ``quiesce_req_o`` is low and ``CMD_STATUS``
-shows ``CST_OK``. cs_evq raises the acknowledge only while the request is high
-and every queue and lane has drained (:doc:`event_queues`), so no event sees a
-mix of the two sets. An acknowledge outside a load is ignored. There is no
-time-out, because the drain is bounded.
+shows ``CST_OK``. cs_evq raises the acknowledge only while the request is high,
+every queue and lane has drained and no transfer arrives in that cycle
+(:doc:`event_queues`), so no event sees a mix of the two sets. An acknowledge
+outside a load is ignored. There is no time-out, because the drain is bounded.
 
 A passing load takes 42 cycles from the ``CMD`` write to the request, plus the
 drain, plus one cycle. With idle lanes the drain is the S lane's 19 idle
 cycles, and under full traffic it is at most about 100 cycles, so a load
-completes within about 145 cycles of its write.
+completes within about 145 cycles of its write. Sources that spend the credits
+they hold one at a time can delay the acknowledge by up to 20 cycles per
+credit, about 320 cycles in all.
 
 Software may write the staged set at any time except during a PARAM_LOAD, from
 its ``CMD`` write to its completion. Such a write completes with ``SLVERR`` and

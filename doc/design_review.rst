@@ -180,3 +180,14 @@ covers the row, or says that none does yet.
        ``STATUS``, and a lane that is busy in every cycle is not scrubbed
        (listed in the known issues).
      - ``zero_slack`` and the unit test of cs_evq.
+   * - 22
+     - A source that still held a credit could present a send in the quiesce
+       acknowledge cycle. Its first-hop marks were taken at acceptance with
+       the old ``fb_floor`` while it ran under the new set. Lowering
+       ``fb_floor`` from 2^28 to 2^27 ns with a mark 1.5 * 2^27 ns old left a
+       nonzero mark where the new set gives zero.
+     - Medium
+     - cs_evq holds the acknowledge in any cycle with a transfer on a
+       channel. The other checks at acceptance read no parameter, or (the
+       same-context hold) none that matters once the lanes have drained.
+     - ``quiesce_edge`` and the unit test of cs_evq.

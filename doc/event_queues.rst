@@ -61,8 +61,8 @@ Port                    Dir   Meaning
 ``cmd_accept_o``        out   Pulses in the cycle the command's last lane
                               record issues.
 ``quiesce_req_i``       in    Held high by cs_csr for a parameter load.
-``quiesce_ack_o``       out   High while the request is high and everything
-                              has drained.
+``quiesce_ack_o``       out   High while the request is high, everything
+                              has drained and no transfer arrives.
 ``err_valid_o``,        out   One error record per stream, indexed by
 ``err_o``                     ``cs_source_e`` (``SRC_SEND`` to ``SRC_EGRESS``).
 ``hold_s_o``,           out   High in every cycle in which the head of the
@@ -290,17 +290,43 @@ credit released in the cycle before the request rises still appears in the
 first quiesced cycle.
 
 ``quiesce_ack_o`` is high in every cycle in which the request is high, every
-queue and order FIFO is empty, no command is in flight, and each lane has
-issued nothing for its full depth. The depths are counted from the lane's last
-issue cycle, scrub slots included:
+queue and order FIFO is empty, no command is in flight, each lane has
+issued nothing for its full depth, and no transfer arrives on any of the four
+channels. The depths are counted from the lane's last issue cycle, scrub
+slots included:
 
 ====  ============  ========================================================
 Lane  Idle cycles   Reason
 ====  ============  ========================================================
 S     19            ``S_RSP`` + 1, the send_rsp register is the last stage
-R     16            ``R_WB`` + 4, fb_out follows the write-back
+R     18            ``R_WB`` + 4, fb_out follows the write-back
 E     10            ``E_LATENCY``, egress_rsp is issue + ``E_LATENCY`` - 1
 ====  ============  ========================================================
+
+cs_csr makes the new set active at the end of the acknowledge cycle, so an
+event accepted in that cycle would be checked against the old set and issue
+under the new one. The send's first-hop marks are the case that shows,
+because they compare the mark's age with ``fb_floor`` at acceptance. A load
+that lowers ``fb_floor`` would leave a mark on a send that runs under the new
+set, where the mark reads as zero (the PARAM_LOAD section of :doc:`interface`
+gives a case). We therefore hold the acknowledge in any cycle
+with a transfer, discarded ones included. The event is queued, the lanes
+drain again, and the swap follows. Every event accepted up to the swap runs
+under the old set and every later one under the new set.
+
+No other check at acceptance could mix sets. The index ranges, the ece range
+and the timestamp regression check read no parameter, and the E lane's early
+read of the port window reads state only. The same-context hold compares an
+arriving event with ``ctrl_interval`` or ``w_min``, but when the lanes have
+drained its window is empty and nothing issues, so an arrival's mask is zero
+under either set.
+
+A source that still holds credits may spend them during the quiesce, and each
+transfer restarts the drain. A drain after a transfer takes at most 20 cycles
+(the S lane's 19 idle cycles after the issue in the next cycle), and the
+sources hold at most 4 * ``queue_depth`` credits when the request rises (16
+at the default depth), so the swap comes at most about 16 * 20 = 320 cycles
+after the request even when the sources spend their credits one at a time.
 
 When the request falls, the owed credits leave one per cycle per channel, and
 scrubbing and the guards resume.
@@ -347,6 +373,8 @@ in both lanes and no hold for clock-advancing timestamps, random traffic with
 range, ece and regression errors and commands in clock and compressed time,
 mark sampling with stale marks, full S and R lanes that never get a scrub
 slot and read as starved once the guard runs out, a quiesce under traffic,
+sixty quiesces with sparse sources (some of which must meet an acknowledge
+held by a transfer),
 and a reset in mid-traffic followed by a send in the first
 cycle that credits allow. It passes in two-state runs from random state, in
 four-state runs from X, and in Verilator.

@@ -415,12 +415,23 @@ Bit   Relation that must hold
 ====  ===========================================================================
 
 A load that passes quiesces the block. The block stops returning credits and
-stops scrubbing, lets every accepted event finish under the old set, and in
-the first cycle with every queue and lane empty makes the staged set active.
-It then returns the held credits and completes the command. Every event is
-processed entirely under one set: the old set for events accepted before the
-swap, the new one for the rest. The load takes at most the time to drain four
-queues of four entries plus the lane depth, about 100 cycles.
+stops scrubbing, lets every accepted event finish under the old set, and
+makes the staged set active at the end of the first cycle in which every
+queue and lane is empty and no transfer arrives on any channel. It then
+returns the held credits and completes the command. Every event is processed
+entirely under one set: the old set for events accepted up to the swap
+cycle, the new one for events accepted after it. No event is accepted in the
+swap cycle itself.
+
+A source may spend the credits it holds during the load, and each such
+transfer delays the swap until the lanes have drained again. For example,
+with ``fb_floor`` lowered from 2^28 to 2^27 ns and a port mark 1.5 * 2^27 ns
+old, a send presented in the cycle in which the swap would have happened is
+taken under the old set and carries the mark, and a send in the cycle after
+the swap carries zero. With sources that spend their credits at once, the
+load takes at most the time to drain four queues of four entries plus the
+lane depth, about 100 cycles. Sources that spend their credits one at a time
+can stretch it to about 320 cycles after the quiesce begins.
 
 Errors and the interrupt
 ------------------------

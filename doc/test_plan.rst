@@ -97,9 +97,10 @@ in the cycle the block takes the write of ``CMD``. Traffic of other contexts
 keeps going. Writes of ``MARK_EN`` and ``STAMP_EN`` are made with the
 egress channel idle. A PARAM_LOAD is the exception to the rule above: the
 model takes the new set in the cycle of the swap, which the testbench sees at
-cs_evq's quiesce acknowledge (:doc:`event_queues`), and the events of that
-cycle and later run under the new set. Traffic may then go on through the
-load.
+cs_evq's quiesce acknowledge (:doc:`event_queues`), and the events accepted
+after that cycle run under the new set. The swap cycle accepts no transfer,
+and the testbench fails a run in which one arrives in it. Traffic may then go
+on through the load.
 
 Tests
 -----
@@ -295,6 +296,15 @@ in the requirements.
        channel must see held credits returned, or the test fails. Each load
        must finish within 150 cycles, status polls included.
      - Finding 6, the PARAM_LOAD rule of :doc:`interface`
+     - Written
+   * - ``quiesce_edge``
+     - A PARAM_LOAD that lowers ``fb_floor`` from 2^28 to 2^27 ns, with a port
+       mark 1.5 * 2^27 ns old and one send presented in the cycle before, the
+       cycle of and the cycle after the acknowledge of an idle load. The send
+       must be taken in its cycle, the acknowledge must never fall in the
+       send's cycle, the model's mark must be set for the first two sends
+       and zero for the third, and every answer must match the model.
+     - Finding 22
      - Written
    * - ``rate_max``
      - A set with r_max = 2^20 B/s and a_def = 2^20 B/s^2. One MBECN
