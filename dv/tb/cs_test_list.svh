@@ -42,6 +42,7 @@ function automatic cs_test cs_test_create(string name);
   cs_test_zero_slack zero_slack;
   cs_test_param_load_live param_load_live;
   cs_test_rate_max rate_max;
+  cs_test_quiesce_edge quiesce_edge;
   case (name)
     "smoke_send": begin
       smoke_send = new;
@@ -210,6 +211,10 @@ function automatic cs_test cs_test_create(string name);
     "stale_tag_cfg": begin
       stale_tag_cfg = new;
       return stale_tag_cfg;
+    end
+    "quiesce_edge": begin
+      quiesce_edge = new;
+      return quiesce_edge;
     end
     default: return null;
   endcase
