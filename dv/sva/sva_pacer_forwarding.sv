@@ -11,13 +11,11 @@ module sva_pacer_forwarding
     input logic                  v_valid_i,
     input cs_s_op_t              v_op_i,
     input logic     [  VT_W-1:0] vt_old_i,
+    input logic     [VT_HIGH_W-1:0] vt_high_old_i,
     input logic     [  VT_W-1:0] vt_new_i,
     input logic                  idle_i,
     input logic     [  VT_W-1:0] increment_i,
     input logic     [  VT_W-1:0] burst_i,
-    input logic     [  VT_W-1:0] margin_i,
-    input logic                  margin_positive_i,
-    input logic                  increment_short_i,
 
     // Stage 13, home of F and the binding
     input logic                  f_valid_i,
@@ -46,52 +44,52 @@ module sva_pacer_forwarding
     return kept;
   endfunction
 
-  function automatic logic ahead(logic [VT_W-1:0] finish, logic [VT_W-1:0] vt);
-    logic [VT_W-1:0] difference;
-    difference = finish - vt;
-    return !difference[VT_W-1];
-  endfunction
-
-  // The stage-12 update of V
-  function automatic logic [VT_W-1:0] advance_vt(cs_s_op_t rec, logic [VT_W-1:0] vt_in,
-                                                 logic finish_known, cs_frow_t flow_row,
-                                                 logic idle_gap, logic [VT_W-1:0] inc,
-                                                 logic [VT_W-1:0] credit, logic [VT_W-1:0] excess,
-                                                 logic excess_positive, logic short);
-    logic            finish_valid;
-    logic            finish_ahead;
-    logic [VT_W-1:0] past_excess;
+  // The stage-12 update of V on the 82-bit values. The increment and the
+  // burst are taken as the pacer formed them, and everything derived from
+  // them (the margin and its compares) is formed here.
+  function automatic logic [VT_EXT_W-1:0] advance_vt(cs_s_op_t rec, logic [VT_EXT_W-1:0] vt_in,
+                                                     logic finish_known, cs_frow_t flow_row,
+                                                     logic idle_gap, logic [VT_W-1:0] inc,
+                                                     logic [VT_W-1:0] credit);
+    logic                  finish_valid;
+    logic [VT_EXT_W-1:0]   finish;
+    logic [VT_EXT_W-1:0]   lead;
+    logic                  finish_ahead;
+    logic [VT_EXT_W:0]     lead_credit;
     finish_valid = finish_known && flow_row.binding.bound && !flow_row.binding.lost
         && flow_row.binding.ctx == rec.issue.ctx && flow_row.binding.epoch == rec.srow.cfg.epoch;
-    finish_ahead = finish_valid && ahead(flow_row.finish, vt_in);
-    past_excess = flow_row.finish - vt_in - excess;
+    finish = {flow_row.binding.finish_high, flow_row.finish};
+    lead = finish - vt_in;
+    finish_ahead = finish_valid && lead < (VT_EXT_W'(1) << (VT_W - 1));
+    lead_credit = {1'b0, lead} + (VT_EXT_W + 1)'(credit);
     if (rec.issue.op == SOP_OPEN) return '0;
     if (!rec.advance) return vt_in;
-    if (!idle_gap) return vt_in + inc;
-    if (!finish_ahead) return short ? vt_in + inc : vt_in + credit;
-    if (excess_positive && past_excess[VT_W-1]) return flow_row.finish + credit;
-    return vt_in + inc;
+    if (!idle_gap) return vt_in + VT_EXT_W'(inc);
+    if (!finish_ahead) return vt_in + VT_EXT_W'((inc < credit) ? inc : credit);
+    if (lead_credit < (VT_EXT_W + 1)'(inc)) return finish + VT_EXT_W'(credit);
+    return vt_in + VT_EXT_W'(inc);
   endfunction
 
   function automatic logic holds_flow(cs_sop_e kind);
-    return kind inside {SOP_SEND, SOP_JOIN, SOP_SCRUB};
+    return kind inside {SOP_SEND, SOP_JOIN, SOP_SCRUB, SOP_OPEN};
   endfunction
 
-  // A CTX_OPEN comes with a cleared row and does not read V.
+  // A CTX_OPEN comes with a cleared sender row and does not read V. Its
+  // visit of one flow row counts as a flow operation.
   // Shadows: V as last written back, F and the binding as last left by
   // stage 13, the last deadline as last written back. Operations whose rows
   // were rebuilt after a RAM error are not compared, and their updates
   // restart the shadow.
-  logic     [  VT_W-1:0] vt_shadow      [int unsigned];
+  logic     [VT_EXT_W-1:0] vt_shadow    [int unsigned];
   cs_frow_t              tag_shadow     [int unsigned];
   logic     [   T_W-1:0] deadline_shadow[int unsigned];
 
   logic                  v_check;
   logic                  v_known;
-  logic     [  VT_W-1:0] vt_serial;
+  logic     [VT_EXT_W-1:0] vt_serial;
   logic                  idle_known;
   cs_frow_t              idle_tag;
-  logic     [  VT_W-1:0] vt_expected;
+  logic     [VT_EXT_W-1:0] vt_expected;
   logic                  f_flow;
   logic                  f_check;
   logic                  d_check;
@@ -114,7 +112,7 @@ module sva_pacer_forwarding
     vt_serial = '0;
     if (v_check && wb_send_valid_i && wb_send_ctx_i == v_op_i.issue.ctx) begin
       v_known   = 1'b1;
-      vt_serial = wb_send_row_i.vt;
+      vt_serial = {wb_send_row_i.sig.vt_high, wb_send_row_i.vt};
     end else if (v_check && vt_shadow.exists(int'(v_op_i.issue.ctx))) begin
       v_known   = 1'b1;
       vt_serial = vt_shadow[int'(v_op_i.issue.ctx)];
@@ -130,8 +128,7 @@ module sva_pacer_forwarding
       idle_known = 1'b1;
       idle_tag   = tag_shadow[int'(v_op_i.issue.flow)];
     end
-    vt_expected = advance_vt(v_op_i, vt_serial, idle_known, idle_tag, idle_i, increment_i, burst_i,
-                             margin_i, margin_positive_i, increment_short_i);
+    vt_expected = advance_vt(v_op_i, vt_serial, idle_known, idle_tag, idle_i, increment_i, burst_i);
 
     d_known = 1'b0;
     deadline_serial = '0;
@@ -151,7 +148,9 @@ module sva_pacer_forwarding
       deadline_shadow.delete();
       clamp_valid_q <= '0;
     end else begin
-      if (wb_send_valid_i) vt_shadow[int'(wb_send_ctx_i)] = wb_send_row_i.vt;
+      if (wb_send_valid_i) begin
+        vt_shadow[int'(wb_send_ctx_i)] = {wb_send_row_i.sig.vt_high, wb_send_row_i.vt};
+      end
       if (f_flow) tag_shadow[int'(f_op_i.issue.flow)] = tag(flow_new_i);
       if (wb_flow_valid_i) deadline_shadow[int'(wb_flow_idx_i)] = wb_flow_row_i.last_deadline;
       clamp_valid_q <= {
@@ -163,13 +162,15 @@ module sva_pacer_forwarding
 
   forwarding_vt_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) v_check && v_known |->
-      (vt_old_i == vt_serial || v_op_i.issue.op == SOP_OPEN)
-      && (vt_new_i == vt_expected || (v_op_i.advance && idle_i && !idle_known)))
+      (vt_old_i == vt_serial[VT_W-1:0] || v_op_i.issue.op == SOP_OPEN)
+      && (!(v_op_i.advance && idle_i) || vt_high_old_i == vt_serial[VT_EXT_W-1:VT_W])
+      && (vt_new_i == vt_expected[VT_W-1:0] || (v_op_i.advance && idle_i && !idle_known)))
   else
     $error(
-        "ctx %0d op %0d: V differs from the serial update (old %0h, serial %0h, new %0h, expected %0h)",
+        "ctx %0d op %0d: V differs from the serial update (old %0h:%0h, serial %0h, new %0h, expected %0h)",
         $sampled(v_op_i.issue.ctx),
         $sampled(v_op_i.issue.op),
+        $sampled(vt_high_old_i),
         $sampled(vt_old_i),
         $sampled(vt_serial),
         $sampled(vt_new_i),
@@ -203,13 +204,11 @@ bind cs_pacer sva_pacer_forwarding u_sva_pacer_forwarding (
     .v_valid_i        (valid_q[S_VHOME]),
     .v_op_i           (op12_q),
     .vt_old_i         (vt_old),
+    .vt_high_old_i    (vt_high_old),
     .vt_new_i         (vt_new),
     .idle_i           (idle_q),
     .increment_i      (increment_q),
     .burst_i          (burst_q),
-    .margin_i         (margin_q),
-    .margin_positive_i(margin_positive_q),
-    .increment_short_i(increment_short_q),
     .f_valid_i        (valid_q[S_FHOME]),
     .f_op_i           (op13_q),
     .flow_old_i       (flow_old),
