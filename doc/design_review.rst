@@ -196,3 +196,22 @@ covers the row, or says that none does yet.
      - ``stale_tag_reopen``, ``stale_tag_stamp`` (7-bit stamp at the small
        size), ``stale_tag_idle``, ``stale_tag_cfg``, ``dbe_cfg_copy`` and the
        unit tests of cs_pacer, cs_ctxmem and cs_rate.
+   * - 23
+     - The idle branch tests F against V on the 82-bit values at stage 12,
+       but the views table gave ``vt_high`` a home at stage 13 only. Taken
+       from the merged row, V that wrapped into its high bits three cycles
+       earlier reads 2^64 behind, and a flow's lead is lost.
+     - Document gap
+     - Stage 12 takes ``vt_high`` from positions 13 to 22 with the pick of
+       V, as the RTL does, and the views table lists it.
+     - None yet, the send that wraps V with F ahead and behind in the unit
+       test of cs_pacer covers stage 13 only.
+   * - 24
+     - The pacer text treated any join at position 13 as "F reads as V",
+       including a join to a closed aggregate, which changes nothing. Built
+       as written, an idle send right behind it loses its lead (V + 50,000 B
+       instead of V + 70,000 B).
+     - Document gap
+     - The rule applies only to a join whose aggregate was open at its
+       stage 4, as the specification and the RTL have it.
+     - None yet.

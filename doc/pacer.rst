@@ -85,8 +85,14 @@ aggregate, because a send of this aggregate that far back in time is held at
 issue. A join to an open aggregate leaves F reading as V here, and a send of
 another aggregate never changes whether F is valid for this one, so stage 12
 takes F from positions 14 to 27 and treats a join at position 13 as "F reads
-as V". An open at position 13 visits the flow row, and when it retires the
-tag, stage 12 reads F as V too.
+as V" when the join's aggregate was open at its stage 4. A join to a closed
+aggregate changes nothing. An open at position 13 visits the flow row, and
+when it retires the tag, stage 12 reads F as V too. Stage 12 does not wait
+for the open's own decision at stage 13. It forms the same decision from the
+row it reads (positions 14 to 27 and its merged row, which hold what the
+open's positions 14 to 28 hold) and the open's stamp, so this compare is not
+one of the picks registered a stage early. The high bits of V for the
+82-bit compare come from positions 13 to 22 with the same pick as V.
 
 The whole step is one cycle. Stage 12 forms ``V + inc``, ``V + burst``,
 ``F + burst``, the sign of ``F - V - inc + burst`` and the two compares

@@ -375,6 +375,7 @@ The views
   loop entry (stepping op)    6               10 to 16
   loop exit (non-stepping)    9               10 to 19
   V                           12              13 to 22
+  vt_high (idle branch)       12              13 to 22
   vt_high                     13              14 to 23
   F and binding               13              14 to 28
   last deadline               17              18 to 32
