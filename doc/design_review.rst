@@ -214,4 +214,5 @@ covers the row, or says that none does yet.
      - Document gap
      - The rule applies only to a join whose aggregate was open at its
        stage 4, as the specification and the RTL have it.
-     - None yet.
+     - Unit test of cs_pacer (a join to a closed and to an open aggregate
+       right ahead of an idle send).

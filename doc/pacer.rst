@@ -292,6 +292,9 @@ operations under the issue hold of the specification and covers:
   to another aggregate,
 * tags retired by an open's visit, also one position ahead of an idle-credit
   send, and tags far behind V across the 2^64 wrap of its low bits,
+* a join to a closed aggregate one position ahead of an idle-credit send,
+  where the flow keeps its lead, and a join to an open aggregate there, where
+  F reads as V,
 * unbound flows, epoch mismatch, lost bindings and lost finish tags, NOP and
   FIXED aggregates, closed aggregates, skips, memory errors and commands,
 * a wait sweep over r' from 2^13 to 2^37 B/s and leads from 1 byte to

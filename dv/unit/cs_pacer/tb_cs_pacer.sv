@@ -887,6 +887,26 @@ module tb_cs_pacer;
   endtask
 
   // Random mix on a few aggregates and flows, forwarding at every distance
+  // A join at position 13 ahead of an idle-credit send. To a closed aggregate
+  // it changes nothing and the flow keeps its lead, to an open one F reads as V.
+  task automatic scenario_join_position13();
+    logic [T_W-1:0] t;
+    logic [VT_W-1:0] vt;
+    t = 64'd30_000_000_000;
+    vt = 64'd1 << 30;
+    make_context(60, MODE_FIXED, rate_of(64'd1_000_000), vt, t);
+    make_context(62, MODE_FIXED, rate_of(64'd1_000_000), 64'd0, t);
+    poke_send(61, '0);
+    poke_flow(600, bound_row(60, EPOCH_W'(61), VT_EXT_W'(vt + (64'd20_000 << 8)), 0));
+    poke_flow(601, bound_row(60, EPOCH_W'(61), VT_EXT_W'(vt + (64'd220_000 << 8)), 0));
+    t += 100 * MS;
+    command(SOP_JOIN, 61, 600, t, 20);
+    send(60, 600, t + 1, 1500);
+    t += 100 * MS;
+    command(SOP_JOIN, 62, 601, t, 20);
+    send(60, 601, t + 1, 1500);
+  endtask
+
   task automatic scenario_random();
     logic [T_W-1:0] t;
     request_t req;
@@ -1082,6 +1102,7 @@ module tb_cs_pacer;
     scenario_clamp();
     scenario_binding();
     scenario_stale_tags();
+    scenario_join_position13();
     scenario_wait_sweep();
     scenario_random();
     run_plan();
