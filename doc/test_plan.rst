@@ -304,7 +304,7 @@ in the requirements.
        must be taken in its cycle, the acknowledge must never fall in the
        send's cycle, the model's mark must be set for the first two sends
        and zero for the third, and every answer must match the model.
-     - Finding 22
+     - Finding 23
      - Written
    * - ``rate_max``
      - A set with r_max = 2^20 B/s and a_def = 2^20 B/s^2. One MBECN
