@@ -176,11 +176,6 @@ Deviations and limits of the design
   of the visit follow from it. The documents have not been made one, and no
   test places a double-bit error in the visited row while the open is in
   flight.
-* Row m04 of the mutant table names a line of cs_egress_window that moved and
-  whose text now appears twice, so ``make mutants`` does not apply it as
-  written. Rows m19 and m29 follow the re-timed cs_pacer (the registered idle
-  pick and the new deadline sum), and both are killed by the unit test of
-  cs_pacer. The other moved rows were renumbered and not run again.
 * The pacer follows section 4 of "Congestion avoidance" as written: V advances
   with wall-clock time at the aggregate's rate, so every backlogged flow of an
   aggregate is paced at the whole rate r, and n busy flows send at n r. A
