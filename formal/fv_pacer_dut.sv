@@ -32,13 +32,11 @@ module fv_pacer_dut
 
     // Home of V: the old V, the operands of the step and the new V
     output logic [VT_W-1:0] vt_old_o,
+    output logic [VT_HIGH_W-1:0] vt_high_old_o,
     output logic [VT_W-1:0] vt_new_o,
     output logic            idle_o,
     output logic [VT_W-1:0] increment_o,
     output logic [VT_W-1:0] burst_o,
-    output logic [VT_W-1:0] margin_o,
-    output logic            margin_positive_o,
-    output logic            increment_short_o,
 
     // Home of F and the binding, and of the last deadline
     output cs_frow_t            flow_old_o,
@@ -95,13 +93,11 @@ module fv_pacer_dut
   end
 
   assign vt_old_o = u_pacer.vt_old;
+  assign vt_high_old_o = u_pacer.vt_high_old;
   assign vt_new_o = u_pacer.vt_new;
   assign idle_o = u_pacer.idle_q;
   assign increment_o = u_pacer.increment_q;
   assign burst_o = u_pacer.burst_q;
-  assign margin_o = u_pacer.margin_q;
-  assign margin_positive_o = u_pacer.margin_positive_q;
-  assign increment_short_o = u_pacer.increment_short_q;
 
   assign flow_old_o = u_pacer.flow_old;
   assign flow_new_o = u_pacer.late13.frow;

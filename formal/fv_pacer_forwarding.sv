@@ -32,13 +32,6 @@ module fv_pacer_forwarding
     return kept;
   endfunction
 
-  // F is ahead of V when (F - V) mod 2^64 is below 2^63
-  function automatic logic ahead(logic [VT_W-1:0] finish, logic [VT_W-1:0] vt);
-    logic [VT_W-1:0] difference;
-    difference = finish - vt;
-    return !difference[VT_W-1];
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Design
   // ---------------------------------------------------------------------------
@@ -60,13 +53,11 @@ module fv_pacer_forwarding
   cs_s_op_t     [S_FHOME:S_VINC+1]                         record;
   logic         [S_RSP:S_FHOME+1][S_FWD_FLOW:1]            late_match_flow;
   logic         [VT_W-1:0]                                 vt_old;
+  logic         [VT_HIGH_W-1:0]                            vt_high_old;
   logic         [VT_W-1:0]                                 vt_new;
   logic                                                    idle;
   logic         [VT_W-1:0]                                 increment;
   logic         [VT_W-1:0]                                 burst;
-  logic         [VT_W-1:0]                                 margin;
-  logic                                                    margin_positive;
-  logic                                                    increment_short;
   cs_frow_t                                                flow_old;
   cs_frow_t                                                flow_new;
   logic         [T_W-1:0]                                  deadline_old;
@@ -95,13 +86,11 @@ module fv_pacer_forwarding
       .record_o         (record),
       .late_match_flow_o(late_match_flow),
       .vt_old_o         (vt_old),
+      .vt_high_old_o    (vt_high_old),
       .vt_new_o         (vt_new),
       .idle_o           (idle),
       .increment_o      (increment),
       .burst_o          (burst),
-      .margin_o         (margin),
-      .margin_positive_o(margin_positive),
-      .increment_short_o(increment_short),
       .flow_old_o       (flow_old),
       .flow_new_o       (flow_new),
       .deadline_old_o   (deadline_old)
@@ -140,13 +129,14 @@ module fv_pacer_forwarding
   end
 
   // Operations as cs_rate hands them on, without RAM errors. Every operation
-  // but SOP_SKIP holds a sender row, and sends, joins and scrubs a flow row.
+  // but SOP_SKIP holds a sender row, and sends, joins, scrubs and opens a flow
+  // row (an open the one it visits).
   function automatic logic holds_send(logic valid, cs_sop_e kind);
     return valid && !(kind inside {SOP_NONE, SOP_SKIP});
   endfunction
 
   function automatic logic holds_flow(logic valid, cs_sop_e kind);
-    return valid && kind inside {SOP_SEND, SOP_JOIN, SOP_SCRUB};
+    return valid && kind inside {SOP_SEND, SOP_JOIN, SOP_SCRUB, SOP_OPEN};
   endfunction
 
   logic touch_send;
@@ -166,12 +156,13 @@ module fv_pacer_forwarding
     end
   end
 
-  // Issue hold, as cs_pacer asserts it: a send of the same aggregate is never
-  // in the idle branch's blind position
+  // Issue hold: a send of the same aggregate is never one position ahead of
+  // an idle send. cs_pacer asserts this for a send on the same flow. On any
+  // flow it follows from the same-context hold of cs_evq, because the idle
+  // gap exceeds idle_cap and the load check keeps ctrl_interval below it.
   always_comb begin
     if (rst_ni && stage_valid[S_VHOME] && record[S_VHOME].advance && idle
-        && record[S_VHOME].match_flow[1] && stage_valid[S_FHOME]
-        && record[S_FHOME].issue.op == SOP_SEND) begin
+        && stage_valid[S_FHOME] && record[S_FHOME].issue.op == SOP_SEND) begin
       assume (record[S_FHOME].issue.ctx != record[S_VHOME].issue.ctx);
     end
   end
@@ -183,11 +174,16 @@ module fv_pacer_forwarding
   localparam int unsigned SEND_HISTORY = S_VIEW_HI - S_WB_SEND;
   localparam int unsigned FLOW_HISTORY = F_VIEW_HI - S_WB_FLOW;
 
-  logic     [VT_W-1:0]                      stored_vt_q;
+  // V on 82 bits, the high bits as stage 13 writes them back
+  logic [VT_EXT_W-1:0] wb_vt;
+
+  assign wb_vt = {wb_send_row.sig.vt_high, wb_send_row.vt};
+
+  logic     [VT_EXT_W-1:0]                  stored_vt_q;
   cs_frow_t                                 stored_flow_q;
   logic     [SEND_HISTORY:1]                send_history_valid_q;
   logic     [SEND_HISTORY:1][CTX_W-1:0]     send_history_ctx_q;
-  logic     [SEND_HISTORY:1][VT_W-1:0]      send_history_vt_q;
+  logic     [SEND_HISTORY:1][VT_EXT_W-1:0]  send_history_vt_q;
   logic     [FLOW_HISTORY:1]                flow_history_valid_q;
   logic     [FLOW_HISTORY:1][FLOW_W-1:0]    flow_history_idx_q;
   cs_frow_t [FLOW_HISTORY:1]                flow_history_row_q;
@@ -203,11 +199,11 @@ module fv_pacer_forwarding
       flow_history_idx_q   <= '0;
       flow_history_row_q   <= '0;
     end else begin
-      if (wb_send_valid && wb_send_ctx == watch_ctx_q) stored_vt_q <= wb_send_row.vt;
+      if (wb_send_valid && wb_send_ctx == watch_ctx_q) stored_vt_q <= wb_vt;
       if (wb_flow_valid && wb_flow_idx == watch_flow_q) stored_flow_q <= wb_flow_row;
       send_history_valid_q <= {send_history_valid_q[SEND_HISTORY-1:1], wb_send_valid};
       send_history_ctx_q   <= {send_history_ctx_q[SEND_HISTORY-1:1], wb_send_ctx};
-      send_history_vt_q    <= {send_history_vt_q[SEND_HISTORY-1:1], wb_send_row.vt};
+      send_history_vt_q    <= {send_history_vt_q[SEND_HISTORY-1:1], wb_vt};
       flow_history_valid_q <= {flow_history_valid_q[FLOW_HISTORY-1:1], wb_flow_valid};
       flow_history_idx_q   <= {flow_history_idx_q[FLOW_HISTORY-1:1], wb_flow_idx};
       flow_history_row_q   <= {flow_history_row_q[FLOW_HISTORY-1:1], wb_flow_row};
@@ -243,11 +239,15 @@ module fv_pacer_forwarding
   // Match flags and merged rows. The merged rows of the watched aggregate and
   // flow are their RAM rows when the operation enters stage 10. A write-back
   // since its merge comes from an operation among its match flags, so the
-  // pacer does not read the merged field then. A CTX_OPEN comes with a
-  // cleared row and does not read V.
+  // pacer does not read the merged field then. A CTX_OPEN comes with V
+  // cleared, as cs_rate records it, and does not read V.
   always_comb begin
     op = in_op_i;
-    if (in_op_i.issue.ctx == watch_ctx_q && in_op_i.issue.op != SOP_OPEN) op.srow.vt = stored_vt_q;
+    if (in_op_i.issue.op == SOP_OPEN) begin
+      {op.srow.sig.vt_high, op.srow.vt} = '0;
+    end else if (in_op_i.issue.ctx == watch_ctx_q) begin
+      {op.srow.sig.vt_high, op.srow.vt} = stored_vt_q;
+    end
     if (in_op_i.issue.flow == watch_flow_q) op.frow = stored_flow_q;
     for (int k = 1; k <= S_FWD_SEND; k++) begin
       op.match_send[k] = touch_send && trail_send_q[k] && trail_ctx_q[k] == in_op_i.issue.ctx;
@@ -258,12 +258,15 @@ module fv_pacer_forwarding
     end
   end
 
-  // Views: the pacer's own stages, then the retired rows. Only V is read from
-  // the sender view here, the rest is free.
+  // Views: the pacer's own stages, then the retired rows. Only V and its high
+  // bits are read from the sender view here, the rest is free.
   always_comb begin
     send_view = send_fill_i;
     send_view[S_WB_SEND].vt = pacer_send_view[S_WB_SEND].vt;
-    for (int j = 1; j <= SEND_HISTORY; j++) send_view[S_WB_SEND+j].vt = send_history_vt_q[j];
+    send_view[S_WB_SEND].sig.vt_high = pacer_send_view[S_WB_SEND].sig.vt_high;
+    for (int j = 1; j <= SEND_HISTORY; j++) begin
+      {send_view[S_WB_SEND+j].sig.vt_high, send_view[S_WB_SEND+j].vt} = send_history_vt_q[j];
+    end
     flow_view = flow_fill_i;
     for (int p = F_VIEW_LO; p <= S_WB_FLOW; p++) flow_view[p] = pacer_flow_view[p];
     for (int j = 1; j <= FLOW_HISTORY; j++) flow_view[S_WB_FLOW+j] = flow_history_row_q[j];
@@ -288,7 +291,7 @@ module fv_pacer_forwarding
   // What each home stage must read: V after every operation past stage 12,
   // F and the binding after every one past 13, the last deadline after every
   // one past 17
-  logic     [VT_W-1:0] serial_vt;
+  logic     [VT_EXT_W-1:0] serial_vt;
   cs_frow_t            serial_tag;
   cs_frow_t            after_tag;
   logic     [ T_W-1:0] serial_deadline;
@@ -297,7 +300,7 @@ module fv_pacer_forwarding
   logic                watched_idle;
   logic                watched_d;
 
-  assign serial_vt = (wb_send_valid && wb_send_ctx == watch_ctx_q) ? wb_send_row.vt : stored_vt_q;
+  assign serial_vt = (wb_send_valid && wb_send_ctx == watch_ctx_q) ? wb_vt : stored_vt_q;
   assign serial_tag = tag_passed ? tag(pacer_flow_view[S_FHOME+1]) : tag_q;
   assign serial_deadline = (wb_flow_valid && wb_flow_idx == watch_flow_q)
       ? wb_flow_row.last_deadline : stored_flow_q.last_deadline;
@@ -315,42 +318,51 @@ module fv_pacer_forwarding
   // now at stage 13 too
   assign after_tag = watched_f ? tag(flow_new) : serial_tag;
 
-  // V after one operation, the stage-12 update of cs_pacer with serial inputs
-  function automatic logic [VT_W-1:0] advance_vt(cs_s_op_t rec, logic [VT_W-1:0] vt_in,
-                                                 cs_frow_t flow_row, logic idle_gap,
-                                                 logic [VT_W-1:0] inc, logic [VT_W-1:0] credit,
-                                                 logic [VT_W-1:0] excess, logic excess_positive,
-                                                 logic short);
-    logic            finish_valid;
-    logic            finish_ahead;
-    logic [VT_W-1:0] past_excess;
+  // V after one operation, the stage-12 update of cs_pacer on the 82-bit
+  // values with serial inputs. The increment and the burst are taken as the
+  // pacer registered them, and the margin and its compares are formed here.
+  function automatic logic [VT_EXT_W-1:0] advance_vt(cs_s_op_t rec, logic [VT_EXT_W-1:0] vt_in,
+                                                     cs_frow_t flow_row, logic idle_gap,
+                                                     logic [VT_W-1:0] inc,
+                                                     logic [VT_W-1:0] credit);
+    logic                finish_valid;
+    logic [VT_EXT_W-1:0] finish;
+    logic [VT_EXT_W-1:0] lead;
+    logic                finish_ahead;
+    logic [  VT_EXT_W:0] lead_credit;
     finish_valid = flow_row.binding.bound && !flow_row.binding.lost
         && flow_row.binding.ctx == rec.issue.ctx && flow_row.binding.epoch == rec.srow.cfg.epoch;
-    finish_ahead = finish_valid && ahead(flow_row.finish, vt_in);
-    past_excess = flow_row.finish - vt_in - excess;
+    finish = {flow_row.binding.finish_high, flow_row.finish};
+    lead = finish - vt_in;
+    finish_ahead = finish_valid && lead < (VT_EXT_W'(1) << (VT_W - 1));
+    lead_credit = {1'b0, lead} + (VT_EXT_W + 1)'(credit);
     if (rec.issue.op == SOP_OPEN) return '0;
     if (!rec.advance) return vt_in;
-    if (!idle_gap) return vt_in + inc;
-    if (!finish_ahead) return short ? vt_in + inc : vt_in + credit;
-    if (excess_positive && past_excess[VT_W-1]) return flow_row.finish + credit;
-    return vt_in + inc;
+    if (!idle_gap) return vt_in + VT_EXT_W'(inc);
+    if (!finish_ahead) return vt_in + VT_EXT_W'((inc < credit) ? inc : credit);
+    if (lead_credit < (VT_EXT_W + 1)'(inc)) return finish + VT_EXT_W'(credit);
+    return vt_in + VT_EXT_W'(inc);
   endfunction
+
+  logic [VT_EXT_W-1:0] expected_vt;
+  logic [VT_EXT_W-1:0] expected_idle_vt;
+
+  assign expected_vt = advance_vt(record[S_VHOME], serial_vt, '0, idle, increment, burst);
+  assign expected_idle_vt = advance_vt(record[S_VHOME], serial_vt, after_tag, idle, increment,
+                                       burst);
 
   // Properties
   always_comb begin
     if (rst_ni) begin
       // The idle branch reads F, which is compared when the flow is the
-      // watched one
+      // watched one, and the high bits of V
       if (watched_v) begin
-        if (record[S_VHOME].issue.op != SOP_OPEN) assert (vt_old == serial_vt);
-        if (!(record[S_VHOME].advance && idle)) begin
-          assert (vt_new == advance_vt(record[S_VHOME], serial_vt, '0, idle, increment, burst,
-              margin, margin_positive, increment_short));
-        end
+        if (record[S_VHOME].issue.op != SOP_OPEN) assert (vt_old == serial_vt[VT_W-1:0]);
+        if (record[S_VHOME].advance && idle) assert (vt_high_old == serial_vt[VT_EXT_W-1:VT_W]);
+        if (!(record[S_VHOME].advance && idle)) assert (vt_new == expected_vt[VT_W-1:0]);
       end
       if (watched_v && watched_idle && record[S_VHOME].advance && idle) begin
-        assert (vt_new == advance_vt(record[S_VHOME], serial_vt, after_tag, idle, increment,
-            burst, margin, margin_positive, increment_short));
+        assert (vt_new == expected_idle_vt[VT_W-1:0]);
       end
       if (watched_f) assert (tag(flow_old) == serial_tag);
       if (watched_d) assert (deadline_old == serial_deadline);
@@ -399,15 +411,19 @@ module fv_pacer_forwarding
       end
 
       // An operation with no older one of its row past the home stage still
-      // carries the merged row, which is then the RAM row
-      for (int p = S_VINC + 1; p <= S_VHOME; p++) begin
+      // carries the merged row, which is then the RAM row. The high bits of V
+      // are merged up to their write-back at stage 13.
+      for (int p = S_VINC + 1; p <= S_WB_SEND; p++) begin
         if (holds_send(stage_valid[p], stage_op[p]) && record[p].issue.ctx == watch_ctx_q
             && stage_op[p] != SOP_OPEN) begin
           far = 1'b1;
           for (int k = 1; k <= S_FWD_SEND; k++) begin
             if (p + k > S_VHOME && record[p].match_send[k]) far = 1'b0;
           end
-          if (far) assert (record[p].srow.vt == stored_vt_q);
+          if (far) begin
+            if (p <= S_VHOME) assert (record[p].srow.vt == stored_vt_q[VT_W-1:0]);
+            assert (record[p].srow.sig.vt_high == stored_vt_q[VT_EXT_W-1:VT_W]);
+          end
         end
       end
       for (int p = S_VINC + 1; p <= S_FHOME; p++) begin
