@@ -449,6 +449,11 @@ module fv_pacer_forwarding
         end
       end
 
+      // Only a send advances
+      for (int p = S_VINC + 1; p <= S_FHOME; p++) begin
+        if (stage_valid[p] && record[p].advance) assert (stage_op[p] == SOP_SEND);
+      end
+
       // The trail matches the stages and the histories, and the match flags
       // of every stage name the operations ahead
       for (int j = 1; j <= LATE; j++) begin
