@@ -254,6 +254,7 @@ module cs_pacer
   // Forwarding picks of stage 12, one stage early
   logic [S_FWD_SEND:0] vt_pick_q[3];
   logic [S_FWD_FLOW:0] idle_pick_q[FROW_WORDS];
+  logic repaired_ahead_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[S_VINC+1]) begin
@@ -261,6 +262,11 @@ module cs_pacer
       increment_q <= increment;
       burst_q <= burst;
       idle_q <= op11_q.dt_send > T_W'(idle_cap_q);
+      // The operation one position ahead repaired the binding or the finish
+      // word of this row at its merge, while this one was passed the bad word
+      // as read. The repair sets lost, so F reads as V here.
+      repaired_ahead_q <= op11_q.match_flow[1] && valid_q[S_VHOME] && op12_q.mem.flow_lost
+          && op12_q.frow.binding.lost;
       for (int copy = 0; copy < 3; copy++) begin
         vt_pick_q[copy] <= pick_send(op11_q.match_send);
       end
@@ -297,10 +303,11 @@ module cs_pacer
 
   // The idle branch reads the flow's F one stage before its home. Positions
   // 14 and up are final. The operation at position 13 can only be a FLOW_JOIN,
-  // an open visiting the row or a send of another aggregate, because a
-  // same-aggregate send that old is held at issue. A join leaves F reading as
-  // V for this aggregate, a visit may retire the tag, and such a send leaves
-  // this aggregate's view of the binding as it was.
+  // an open visiting the row, a scrub or a send of another aggregate, because
+  // a same-aggregate send that old is held at issue. A join leaves F reading as
+  // V for this aggregate, a visit may retire the tag, a repair at its merge
+  // leaves the tag lost, and otherwise this aggregate's view of the binding
+  // stays as it was.
   logic [FROW_W-1:0] idle_any;
   // The last deadline is not final here and not needed.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -343,7 +350,8 @@ module cs_pacer
   );
   assign retired_ahead = op12_q.match_flow[1] && valid_q[S_FHOME] && op13_q.issue.op == SOP_OPEN
       && idle_row.binding.bound && !idle_row.binding.lost && idle_stamp_old;
-  assign finish_valid = !joined_ahead && !retired_ahead && idle_row.binding.bound
+  assign finish_valid = !joined_ahead && !retired_ahead && !repaired_ahead_q
+      && idle_row.binding.bound
       && !idle_row.binding.lost && idle_row.binding.ctx == op12_q.issue.ctx
       && idle_row.binding.epoch == op12_q.srow.cfg.epoch;
   assign finish = idle_row.finish;

@@ -284,6 +284,7 @@ module tb_cs_pacer;
     cs_status_e skip_status;
     logic send_dbe;
     logic flow_dbe;
+    logic [FROW_WORDS-1:0] repair_words;  // flow row words repaired at merge
   } request_t;
 
   function automatic request_t request(cs_sop_e op, int unsigned ctx, int unsigned flow,
@@ -300,6 +301,15 @@ module tb_cs_pacer;
     value.mode = MODE_MBECN;
     value.skip_status = ST_REGRESS;
     return value;
+  endfunction
+
+  // The flow row as cs_ctxmem repairs it after uncorrectable words
+  function automatic cs_frow_t repaired(cs_frow_t row, logic [FROW_WORDS-1:0] words);
+    if (words[0]) row.binding = '0;
+    if (words[0] || words[1]) row.binding.lost = 1'b1;
+    if (words[1]) row.finish = '0;
+    if (words[2]) row.last_deadline = '0;
+    return row;
   endfunction
 
   // The issue hold: a same-context operation in the last I_S cycles with a
@@ -436,6 +446,10 @@ module tb_cs_pacer;
     op.srow = row;
     {op.srow.sig.vt_high, op.srow.vt} = merged_vt(req.ctx, cycle);
     op.frow = flow_user(req.op) ? merged_frow(req.flow, cycle) : cs_frow_t'(junk_frow());
+    if (req.repair_words != '0) begin
+      op.frow = repaired(op.frow, req.repair_words);
+      frow_now[req.flow] = repaired(frow_of(req.flow), req.repair_words);
+    end
     for (int k = 1; k <= S_FWD_SEND; k++) begin
       for (int i = plan.size() - 1; i >= 0 && plan[i].cycle + k >= cycle; i--) begin
         if (plan[i].cycle + k == cycle && req.op != SOP_SKIP && plan[i].op.issue.op != SOP_SKIP
@@ -907,6 +921,76 @@ module tb_cs_pacer;
     send(60, 601, t + 1, 1500);
   endtask
 
+  // An operation at position 13 repairs a flow row at its merge, and an
+  // idle-credit send right behind it gets the bad row as read. Word 1 has
+  // bits 45 and 46 flipped, so F reads 2^37 B ahead unless the repair counts.
+  task automatic scenario_repair_position13();
+    logic [T_W-1:0] t;
+    logic [VT_W-1:0] vt;
+    logic [VT_EXT_W-1:0] finish;
+    cs_epoch_t epoch;
+    cs_frow_t row;
+    request_t req;
+    t = 64'd40_000_000_000;
+    vt = 64'd1 << 30;
+    finish = VT_EXT_W'(vt + (64'd20_000 << 8));
+    epoch = EPOCH_W'(71);
+    make_context(70, MODE_MBECN, rate_of(64'd1_000_000), vt, t);
+    make_context(71, MODE_MBECN, rate_of(64'd1_000_000), 64'd0, t);
+    poke_send(72, '0);
+    make_context(73, MODE_MBECN, rate_of(64'd1_000_000), 64'd0, t);
+
+    // Finish word: a send of another aggregate, a join to a closed one, a
+    // scrub and an open whose visit does not retire the tag
+    for (int kind = 0; kind < 4; kind++) begin
+      row = bound_row(70, epoch, finish, 0);
+      row.finish ^= VT_W'(3) << 45;
+      poke_flow(700 + kind, row);
+      t += 100 * MS;
+      case (kind)
+        0: req = request(SOP_SEND, 71, 700 + kind, t, 1500, 20);
+        1: req = request(SOP_JOIN, 72, 700 + kind, t, 0, 20);
+        2: req = request(SOP_SCRUB, 73, 700 + kind, t, 0, 20);
+        default: begin
+          req = request(SOP_OPEN, 74, 700 + kind, t, 0, 20);
+          req.open_rate = rate_of(64'd1_000_000);
+        end
+      endcase
+      req.flow_dbe = 1'b1;
+      req.repair_words = 3'b010;
+      add(req);
+      send(70, 700 + kind, t + 1, 1500);
+    end
+
+    // Binding word: lost and a high bit of F flipped, so the row reads as a
+    // live tag 20,000 B ahead, where the repair hands the flow to the sender
+    row = bound_row(70, epoch, finish, 0);
+    row.binding.lost = 1'b1;
+    row.binding.finish_high ^= 1'b1;
+    poke_flow(704, row);
+    row.binding.lost = 1'b0;
+    row.binding.finish_high ^= 1'b1;
+    frow_history[704][$].row = row;
+    t += 100 * MS;
+    req = request(SOP_SEND, 71, 704, t, 1500, 20);
+    req.flow_dbe = 1'b1;
+    req.repair_words = 3'b001;
+    add(req);
+    send(70, 704, t + 1, 1500);
+
+    // Last-deadline word only: the tag stays valid and the flow keeps its lead
+    row = bound_row(70, epoch, finish, 64'd1 << 40);
+    poke_flow(705, row);
+    row.last_deadline ^= 64'd3 << 45;
+    frow_history[705][$].row = row;
+    t += 100 * MS;
+    req = request(SOP_SEND, 71, 705, t, 1500, 20);
+    req.flow_dbe = 1'b1;
+    req.repair_words = 3'b100;
+    add(req);
+    send(70, 705, t + 1, 1500);
+  endtask
+
   task automatic scenario_random();
     logic [T_W-1:0] t;
     request_t req;
@@ -1103,6 +1187,7 @@ module tb_cs_pacer;
     scenario_binding();
     scenario_stale_tags();
     scenario_join_position13();
+    scenario_repair_position13();
     scenario_wait_sweep();
     scenario_random();
     run_plan();
