@@ -109,9 +109,11 @@ Uncorrectable errors
 
 A word with a single-bit error is corrected in stage 2 and counted. A row
 with an uncorrectable word is superseded when the bypass hits or any match
-flag of that row is set, because newer data then replaces the whole row
-before anyone uses it. A superseded row is passed on as decoded, with the bad
-word as read, and is only counted. A row that is not superseded is repaired
+flag of that row is set, because newer data then replaces the whole row at
+its home stage. A superseded row is passed on as decoded, with the bad word
+as read, and is only counted. One consumer reads a field before its home: the
+idle branch of the pacer reads F at stage 12, and when the operation one
+position ahead repaired the row it reads F as V (pacer, "Virtual clock"). A row that is not superseded is repaired
 as follows.
 
 ===========================  ================================================================

@@ -227,3 +227,18 @@ covers the row, or says that none does yet.
        stage 4, as the specification and the RTL have it.
      - Unit test of cs_pacer (a join to a closed and to an open aggregate
        right ahead of an idle send).
+   * - 26
+     - An operation on a flow row (a send of another aggregate, a join to a
+       closed aggregate, a scrub, or an open whose visit does not retire the
+       tag) repaired a double-bit error in the finish word at its merge. The
+       idle send of the flow's aggregate one cycle behind it matched it, so
+       its merged row kept the bad word, and stage 12 read F from it. With
+       bits 45 and 46 flipped and F = V + 20,000 B at r = 10^6 B/s, V stepped
+       by 100,000 B instead of 50,000 B and stayed ahead of the serial value.
+     - High
+     - Stage 11 registers a flag when the operation one position ahead
+       repaired the row and its merged row has lost set, and stage 12 then
+       reads F as V. A repair of the last-deadline word alone leaves F valid.
+     - ``dbe_flow_pos13`` (a send of another aggregate and the scrubber) and
+       the unit test of cs_pacer (all four kinds, a lost binding word and a
+       lost last-deadline word).

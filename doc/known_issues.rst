@@ -151,20 +151,6 @@ Limits of the proofs
 Deviations and limits of the design
 -----------------------------------
 
-* Stage 12 can read a superseded flow row. Flow f of open aggregate X has
-  F = V + 20,000 B and a double-bit error in its finish word. An operation on
-  f issues in cycle c (a send of another aggregate, a join to a closed
-  aggregate, a scrub of row f, or an open whose visit of f does not retire)
-  and repairs the row at its stage 13 (F reads as V). An idle send of X on f
-  issues in cycle c+1. Its stage 12 skips position 13 and falls back to its
-  own merged row, which still holds the corrupt F, so V of X advances by up to
-  ``inc`` instead of ``min(burst, inc)`` (100,000 B instead of 50,000 B at
-  r = 10^6 B/s) and stays ahead of the serial value. The same holds before
-  the finish-tag change. It is not fixed and has no directed test yet. A
-  fix would read F as V at stage 12 when position 13 matches and that
-  operation repaired word 0 or 1 of the row, a register one stage early.
-  The simulation form of the forwarding check states the serial update for
-  such a pair, but no test has placed one.
 * The 82-bit ahead test and the retire decision at stage 12 are formed from
   the forwarded row in the same cycle, not from picks registered a stage
   early, and the merged send lane has not been through synthesis. Before the

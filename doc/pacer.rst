@@ -80,9 +80,9 @@ least one packet, but never more than the real elapsed service. A flow behind
 V gets one burst.
 
 The idle branch needs F at stage 12, one stage before F's home. Positions 14
-and up are final. Position 13 holds either a FLOW_JOIN or a send of another
-aggregate, because a send of this aggregate that far back in time is held at
-issue. A join to an open aggregate leaves F reading as V here, and a send of
+and up are final. Position 13 holds a FLOW_JOIN, an open, a scrub or a send of
+another aggregate, because a send of this aggregate that far back in time is
+held at issue. A join to an open aggregate leaves F reading as V here, and a send of
 another aggregate never changes whether F is valid for this one, so stage 12
 takes F from positions 14 to 27 and treats a join at position 13 as "F reads
 as V" when the join's aggregate was open at its stage 4. A join to a closed
@@ -93,6 +93,22 @@ row it reads (positions 14 to 27 and its merged row, which hold what the
 open's positions 14 to 28 hold) and the open's stamp, so this compare is not
 one of the picks registered a stage early. The high bits of V for the
 82-bit compare come from positions 13 to 22 with the same pick as V.
+
+The operation at position 13 may also have repaired the row at its merge
+(context memory, "Uncorrectable errors"), while the send behind it, which
+matched it, was passed the bad word as read. Take flow f of X with
+F = V + 20,000 B and bits 45 and 46 of its finish word flipped, a send of
+another aggregate on f in cycle c and an idle send of X on f in cycle c+1,
+100 ms after X's last send at r = 10^6 B/s. Read from the merged row, F is
+2^37 B or more ahead and V would step by ``inc`` (100,000 B). The repair set
+lost, so the serial step is ``min(burst, inc)`` (50,000 B). Stage 11 therefore
+registers a flag for the operation one position ahead when it repaired the
+row (``flow_lost``) and its merged row has ``lost`` set, and stage 12 then
+reads F as V, as for a join or a retiring visit. A repair of the binding or
+the finish word always sets lost. A repair of the last deadline alone leaves
+lost as the RAM held it, and then the merged row of the send reads the same
+word, so the flag is exact. It is one more input of the validity term and
+adds no logic to the forwarding muxes.
 
 The whole step is one cycle. Stage 12 forms ``V + inc``, ``V + burst``,
 ``F + burst``, the sign of ``F - V - inc + burst`` and the two compares

@@ -371,6 +371,13 @@ in the requirements.
        and every other set of lost flow words found by sends.
      - Finding 19
      - Written
+   * - ``dbe_flow_pos13``
+     - A flow's finish word lost (bits 45 and 46) and repaired by a send of
+       another aggregate, then by the scrubber, each one cycle ahead of an idle
+       send of the flow's aggregate. V in the sender write-back and the next
+       deadline of a second flow of the aggregate match the model.
+     - Finding 26
+     - Written
    * - ``dbe_recv``
      - Every receiver word lost, found by one packet and by a burst, the open bit
        from either copy, both copies lost, a loss found by the scrubber, a closed row.
