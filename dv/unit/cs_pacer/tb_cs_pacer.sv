@@ -934,16 +934,19 @@ module tb_cs_pacer;
     t = 64'd40_000_000_000;
     vt = 64'd1 << 30;
     finish = VT_EXT_W'(vt + (64'd20_000 << 8));
-    epoch = EPOCH_W'(71);
-    make_context(70, MODE_MBECN, rate_of(64'd1_000_000), vt, t);
     make_context(71, MODE_MBECN, rate_of(64'd1_000_000), 64'd0, t);
     poke_send(72, '0);
     make_context(73, MODE_MBECN, rate_of(64'd1_000_000), 64'd0, t);
 
+    // Each case has an aggregate of its own, ctx 80 to 85, so that a wrong V
+    // shows in its own case only
+    for (int x = 80; x <= 85; x++) make_context(x, MODE_MBECN, rate_of(64'd1_000_000), vt, t);
+
     // Finish word: a send of another aggregate, a join to a closed one, a
     // scrub and an open whose visit does not retire the tag
     for (int kind = 0; kind < 4; kind++) begin
-      row = bound_row(70, epoch, finish, 0);
+      epoch = EPOCH_W'(81 + kind);
+      row = bound_row(80 + kind, epoch, finish, 0);
       row.finish ^= VT_W'(3) << 45;
       poke_flow(700 + kind, row);
       t += 100 * MS;
@@ -959,12 +962,13 @@ module tb_cs_pacer;
       req.flow_dbe = 1'b1;
       req.repair_words = 3'b010;
       add(req);
-      send(70, 700 + kind, t + 1, 1500);
+      send(80 + kind, 700 + kind, t + 1, 1500);
     end
 
     // Binding word: lost and a high bit of F flipped, so the row reads as a
     // live tag 20,000 B ahead, where the repair hands the flow to the sender
-    row = bound_row(70, epoch, finish, 0);
+    epoch = EPOCH_W'(85);
+    row = bound_row(84, epoch, finish, 0);
     row.binding.lost = 1'b1;
     row.binding.finish_high ^= 1'b1;
     poke_flow(704, row);
@@ -976,10 +980,11 @@ module tb_cs_pacer;
     req.flow_dbe = 1'b1;
     req.repair_words = 3'b001;
     add(req);
-    send(70, 704, t + 1, 1500);
+    send(84, 704, t + 1, 1500);
 
     // Last-deadline word only: the tag stays valid and the flow keeps its lead
-    row = bound_row(70, epoch, finish, 64'd1 << 40);
+    epoch = EPOCH_W'(86);
+    row = bound_row(85, epoch, finish, 64'd1 << 40);
     poke_flow(705, row);
     row.last_deadline ^= 64'd3 << 45;
     frow_history[705][$].row = row;
@@ -988,7 +993,7 @@ module tb_cs_pacer;
     req.flow_dbe = 1'b1;
     req.repair_words = 3'b100;
     add(req);
-    send(70, 705, t + 1, 1500);
+    send(85, 705, t + 1, 1500);
   endtask
 
   task automatic scenario_random();
