@@ -408,11 +408,12 @@ The V increment
   branch (dt above the idle cap) reads the flow's F. An older send of the same
   context is at least four positions ahead, because the idle cap is above the
   control interval and the issue hold applies. Position 13 can only hold a
-  FLOW_JOIN, a CTX_OPEN visiting the flow row or a send of another aggregate
-  on the same flow. A join to an open aggregate makes F read as V, a visit
-  that retires the tag does the same, and such a send never changes whether
-  F is valid, so stage 12 reads F from positions 14 to 27 and handles
-  position 13 by those rules (:doc:`pacer`).
+  FLOW_JOIN, a CTX_OPEN visiting the flow row, a scrub of the row or a send
+  of another aggregate on the same flow. A join to an open aggregate makes F
+  read as V, a visit that retires the tag does the same, and so does a repair
+  of the binding or finish word at that operation's merge. Otherwise it never
+  changes whether F is valid, so stage 12 reads F from positions 14 to 27 and
+  handles position 13 by those rules (:doc:`pacer`).
 
 Capacity staleness
   Capacity staleness depends on r, so it is evaluated inside the loop, and a
