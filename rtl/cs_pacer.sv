@@ -289,14 +289,17 @@ module cs_pacer
     end
   end
 
-  // The high bits of V have their home at stage 13. Only the idle branch
-  // reads them here, and no send of the same aggregate sits at position 13
-  // then, so positions 13 to 22 hold final values like those of V.
+  // The high bits of V have their home at stage 13, so the operation at
+  // position 13 still holds its merged value, which a wrap of an older send
+  // may have passed by. Position 13 is therefore read from its own home
+  // result, and positions 14 to 22 hold final values.
   logic [VT_HIGH_W-1:0] vt_high_old;
+  logic [VT_HIGH_W-1:0] vt_high;
 
   always_comb begin
     vt_high_old = op12_q.srow.sig.vt_high & {VT_HIGH_W{vt_pick_q[2][0]}};
-    for (int k = 1; k <= S_FWD_SEND; k++) begin
+    vt_high_old |= vt_high & {VT_HIGH_W{vt_pick_q[2][1]}};
+    for (int k = 2; k <= S_FWD_SEND; k++) begin
       vt_high_old |= send_view_i[S_VHOME+k].sig.vt_high & {VT_HIGH_W{vt_pick_q[2][k]}};
     end
   end
@@ -423,7 +426,6 @@ module cs_pacer
   logic [VT_HIGH_W-1:0] vt_high_forward13;
   logic [VT_HIGH_W-1:0] vt_high_base;
   logic vt_carry;
-  logic [VT_HIGH_W-1:0] vt_high;
   logic [VT_EXT_W-1:0] tag_finish;
   logic [VT_W:0] tag_lead;
   logic high_same;
