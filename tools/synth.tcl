@@ -112,6 +112,11 @@ set_reset_inputs $reset_port
 set_design_rules -same_polarity
 read_sdc $sdc_file
 
+# Buffer trees on nets with 16 or more register and macro data loads, so the
+# netlist as written carries the drive that layout would add; without it the
+# widest selects of the lanes reach hundreds of pins from one unbuffered net.
+set_layout_estimate -figures {pin_trees 16}
+
 # The stages guide the equivalence checker through the netlist
 if {$stages_dir ne ""} {
   file delete -force $stages_dir
