@@ -242,3 +242,15 @@ covers the row, or says that none does yet.
      - ``dbe_flow_pos13`` (a send of another aggregate and the scrubber) and
        the unit test of cs_pacer (all four kinds, a lost binding word and a
        lost last-deadline word).
+   * - 27
+     - V wrapped past 2^64 in its low bits on a send of an aggregate, a
+       FLOW_JOIN of the same aggregate followed two cycles later, and an idle
+       send of the aggregate one cycle after the join. Stage 12 of the idle
+       send took the high bits of V from the join at position 13, which had
+       not yet taken the carry at its own stage 13, so V read 2^64 behind and
+       the flow's lead was lost.
+     - Medium
+     - Stage 12 reads the high bits of V at position 13 from that stage's
+       home result, not from its register.
+     - The pacer task of the forwarding proof (``make formal
+       PROP=forwarding``), whose induction failed on this case before the fix.

@@ -26,64 +26,34 @@ Failing tests and missed targets
   the second reading +7.6 %). Measured by ``make test TEST=rtt_fair SEED=3``,
   which also runs ``scripts/loop_check.py``.
 * Timing at 400 MHz is not met on the netlist as written. ``make synth``
-  reports a worst slack of -306.2 ps and a total of -56.5 ns at the slow
-  corner, while its layout estimate gives +61.9 ps. Two rounds of RTL work
-  took the worst slack from -492 ps. The paths that remain are the egress
-  window fold behind the port read (stage 0 of cs_egress), the pacer's
-  stage-10 partial products (below), the rate step's proportional product and
-  final sum, and two products in cs_rxest. A fix of the egress path needs the window
-  stage-11 increment compare, the rate step's slope sums of stage 7 (-34 ps
-  and -13 ps, after its proportional product and clamp sums were
-  re-pipelined) and two products in cs_rxest. Runs differ: three runs on
-  one branch, changing only cs_rate_step, gave the egress fold -148 ps to
-  -520 ps. A fix of the egress path needs the window
-  read a cycle earlier, in the acceptance cycle. The place-and-route flow
-  (``make pnr``) does not exist yet, so no routed figure is available.
-* The send lane outside the rate step still misses 400 MHz, by less. The
-  pacer no longer scales r_in at stage 10 (cs_rate hands it on in bytes per
-  ns), so the V increment's products have stage 10 to themselves and the
-  compares moved to stage 12. ``make synth`` then gave a worst slack of
-  -164.8 ps for cs_pacer, cs_rate (without cs_rate_step) and cs_ctxmem, where
-  the same netlist as written had -240.6 ps, and a total of -3.4 ns over 42
-  endpoints. The whole top reached -339.5 ps and -24.1 ns in that run, its
-  worst paths being in cs_egress. The failing paths are the six partial
-  products of stage 10 (``r_ns * dt`` in quarters and ``r_ns * idle_cap`` in
-  halves). In each, the Booth select of one operand drives a row of 30 bits
-  without buffers and the final adder is built for area, so the report
-  misses where the layout estimate meets. Encoding dt in cs_rate, where it is
-  known from stage 4 on, would take the select logic out of stage 10. Two
-  smaller misses remain in cs_rate: the sum of the four scaled slices of the
-  early r_in at stage 8 (-15.7 ps) and the r' exit path at stage 9 (-9.6 ps),
-  which now also feeds a private copy of r' for the scaling at position 10.
-  Slack figures move by up to 200 ps between runs of synthesis on unrelated
-  edits, so each figure above belongs to one run.
-  reports a worst slack of -219.7 ps and a total of -58.9 ns at the slow
-  corner, while its layout estimate gives +15.0 ps. Three rounds of RTL work
-  took the worst slack from -492 ps. The worst paths are the pacer's margin,
-  send_req into the send queue of cs_evq through the first-hop mark compares
-  (an input path with 260 endpoints), the stale test of the egress window
-  (-166 ps), the rate step's proportional product and final sum, the
-  resize of cs_rxest (-128 ps) and the order counts of cs_evq behind the
-  rx_pkt and fb_in checks. The egress window, whose fold behind the port read
-  missed by 306 ps, is now read in the acceptance cycle, and the products of
-  cs_rxest meet. The stale test stays because synthesis shares one compare
-  for the two windows that stage 1 can leave and puts it behind the stage-1
-  decision and its fan-out of over a hundred loads. Registering all three
-  results and picking in stage 1 stopped the sharing, but in that run the
-  longer decision moved the miss to the window length, and gating the kept
-  window's compare with the decision (exact because times never decrease)
-  left the test at -192 ps behind the fan-out of ``est_stale``. The
-  place-and-route flow (``make pnr``) does not exist yet, so no routed figure
-  is available.
+  gives the full-size design a worst slack of -415.3 ps and a total of
+  -53.8 ns at the slow corner on the final RTL, while its layout estimate
+  meets the clock with 63.9 ps to spare. This was the fourth round
+  of RTL work on the clock, from -492 ps at the start. This round read the
+  egress window in the acceptance cycle, moved the rate into bytes per ns in
+  cs_rate and split the pacer's V increment over stages 10 and 11, put the
+  rate step's products and the receive lane's dwell product into carry-save
+  form, and made synthesis build buffer trees on nets with 16 or more data
+  loads. The paths that still miss are the window
+  length and the stale test of the egress window behind the stage-1 decision
+  (-415.3 and -231.6 ps), the six partial products of the pacer's stage 10
+  (-203.0 to -156.9 ps), send_req into the send queue of cs_evq through the
+  first-hop mark compares (-186.6 ps, an input path with 260 endpoints), the
+  fb_in and rx_pkt order counts and the hold masks of cs_evq, the rate step's
+  stage-7 slope sums (-146.5 ps) and the resize of cs_rxest (-118.9 ps).
+  Earlier runs of the same day put the egress window between -20 and
+  -520 ps, see the next entry. The next steps are to
+  encode dt in cs_rate, where it is known from stage 4, so that the select
+  logic leaves the stage-10 partial products, to register the send_req
+  fields before the first-hop mark compares of cs_evq, and to split the
+  stale test of the egress window from the stage-1 decision.
 * The slack of ``make synth`` moves by up to about 150 ps from one RTL change
   to the next, on paths that the change does not touch. Synthesis trades the
-  time that its layout estimate leaves for area, and the netlist as written
-  has its large fan-out nets unbuffered and slower adder chains than the
-  estimate assumes, so paths that the estimate puts near zero land anywhere
-  from met to about -250 ps. Seven runs that differed only in the egress and
-  receive lanes gave worst slacks of -355, -198, -309, -252, -286, -220 and
-  -343 ps. A figure of one run therefore says little about a path that meets
-  or misses by less than that.
+  time that its layout estimate leaves for area, so paths that the estimate
+  puts near zero land anywhere from met to about -250 ps as written. Seven
+  runs that differed only in the egress and receive lanes gave worst slacks of
+  -355, -198, -309, -252, -286, -220 and -343 ps. A figure of one run
+  therefore says little about a path that meets or misses by less than that.
 * Throughput in compressed time is below one event per cycle: 0.25 send_req
   and 0.14 rx_pkt per cycle when consecutive events of one context are a
   control interval (or ``w_min``) apart in t_ns, because of the issue hold.
@@ -103,18 +73,22 @@ Failing tests and missed targets
 Not built yet
 -------------
 
-* ``make pnr`` has not passed. Its steps run at 512 aggregates and 2,048
-  flows (``pnr/README.rst``), and the first run got through synthesis,
-  placement, the clock tree and global routing (then setup +112.7 ps and hold
-  +8.6 ps, the worse of both corners on estimated wires). Detailed routing
-  was stopped in its ninth iteration with 10,603 violations left (down from
-  44,674 and nearly flat), 9,578 of them metal spacing on M4, where the
-  register-file macros have their pins. The corner timing of the routed layout and the
-  equivalence of the routed netlist were not run, so the final router DRC,
-  unrouted nets and the routed WC and BC slacks are not known. The next
-  attempt should give the macros more room (a wider halo or a lower
-  utilization) before anything else. The gate-level ``smoke_send`` and the from-X reset
-  check pass on the synthesized netlist.
+* ``make pnr`` has not passed after two attempts at 512 aggregates and 2,048
+  flows (``pnr/README.rst``). Both got through synthesis, placement, the
+  clock tree and global routing with positive slack on estimated wires
+  (setup +112.7 ps and +143.6 ps, the worse of both corners), and both stalled
+  in detailed routing. The first (40 % utilization, placement density 0.6,
+  macro halo 2 um) was stopped in its ninth iteration with 10,603 violations
+  left, down from 44,674. The second (30 %, 0.5 and 10 um) was stopped in its
+  eighth with 13,557 left, down from 47,472. In both nearly all are spacing
+  violations on M4 (13,145 of 14,656 in the second), spread over the whole
+  core, so more room around the macros did not help. The synthesized netlist has
+  247,234 cells and 148 register-file macros, whose pins are on M4. The
+  next attempt should run unit by unit from the same configuration and SDC,
+  or adjust the routing layers, rather than the floorplan. Because no route
+  finished, the corner timing of the routed layout and the equivalence of
+  the routed netlist were not run. The gate-level ``smoke_send`` and the
+  from-X reset check pass on the synthesized netlist.
 * The equivalence checker gave no answer on the whole synthesized
   ``cs_top_layout`` (247,234 cells) within its 3,600 s budget. A proof of the
   routed netlist will likely need a longer budget or a check unit by unit.
@@ -153,9 +127,9 @@ Deviations and limits of the design
 
 * The 82-bit ahead test and the retire decision at stage 12 are formed from
   the forwarded row in the same cycle, not from picks registered a stage
-  early, and the merged send lane has not been through synthesis. Before the
-  merge the send lane showed -164.8 ps and the finish-tag change alone
-  -0.3 ps at stage 13, so it is not shown that stage 12 fits at 400 MHz.
+  early. In ``make synth`` of the final RTL the worst path into stage 13 of
+  the pacer (``op13_q``, from the stage-12 pick of V) misses by 14.2 ps, far
+  behind the misses of the previous entries.
 * Where the row visited by a CTX_OPEN comes from is stated three ways
   (context memory, event queues and the read-monitor item below), and the
   owner of the visit pointer, its reset and the index logged for an ERR_DBE

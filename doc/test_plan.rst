@@ -550,12 +550,13 @@ gives the derivative and section 6 the washout as the document writes them.
 Runs
 ----
 
-Every line of ``dv/tests/suite.txt`` passes in the simulator and in
-Verilator, except that ``param_coupling`` and ``zero_slack`` have been run in
-the simulator only. Beyond the suite, ``random_mix`` has passed with ``+EVENTS=20000``
-on 96 further seeds at each size in the simulator and on 32 seeds at the
-default size in Verilator, and every directed test has passed from X
-(``INIT=x``) on seed 7. Measured on the suite:
+Every line of ``dv/tests/suite.txt`` passes in the simulator in ``make
+test`` and in Verilator in ``make coverage``, as ``.ci/run`` runs them, except
+``rtt_fair``, which is listed. Earlier, ``random_mix`` passed with
+``+EVENTS=20000`` on 96 further seeds at each size in the simulator and on 32
+seeds at the default size in Verilator, and every directed test passed from X
+(``INIT=x``) on seed 7. These extra runs were not repeated after the re-timing
+of the lanes and the finish-tag change. Measured on the suite:
 
 =======================================  ====================================
 Figure                                   Value
