@@ -537,7 +537,7 @@ bind cs_pacer cs_cover_pacer u_cover (
     .vt_step      (valid_q[S_VHOME] && op12_q.issue.op != SOP_OPEN && op12_q.advance),
     .idle         (idle_q),
     .finish_ahead (finish_ahead),
-    .credit_taken (margin_positive_q && past_margin[VT_W-1]),
+    .credit_taken (margin_positive && past_margin[VT_W-1]),
     .f_step       (valid_q[S_FHOME]),
     .open_send    (open_send),
     .bound_here   (bound_here),
