@@ -60,15 +60,15 @@ Failing tests and missed targets
   With timestamps that advance with the clock both lanes take one event per
   cycle. Measured by ``make test TEST=throughput_strict SEED=1``.
 
-* ``make coverage`` is slow, although it passes (lines 100.0 %, branches
-  99.8 % after the exclusions in ``dv/coverage/exclusions.txt``, all 66 cover
-  points hit) and runs in ``.ci/run`` after the tests.
-  ``taskset -c 0,1 make coverage JOBS=2`` took 52 minutes on a shared,
-  heavily loaded machine (35 minutes of user CPU), and about 27 minutes on a
-  quieter one before. Three quarters of it is building the Verilator
-  testbenches. With the proofs and the mutants, ``.ci/run`` is therefore
-  expected to exceed its aim of half an hour on two cores. It was not run
-  here. See ``dv/coverage/README.rst``.
+* ``.ci/run`` misses its aim of half an hour, and on a 2-core machine it
+  would not fit its limit of 120 minutes. On the 8-core machine, with a
+  synthesis and a proof run of its own beside it, the whole run took 51 minutes
+  with its coverage step failing at the first build (fixed since), and ``make coverage``
+  alone took 30 minutes in a separate clone (JOBS=4). A top-level run took 128 s at
+  the median and up to 560 s (``stale_tag_idle``) in that test step. Every
+  top-level test now also runs the SVA twins of the proofs, and the coverage
+  step builds and runs the whole suite again in Verilator. Before this change the same steps without coverage and formal
+  took 303 s.
 
 Not built yet
 -------------
@@ -115,16 +115,9 @@ Limits of the proofs
   serial state and applies the unit's own update to it, not that the update
   is right (the reference model checks that). RAM errors and the receiver
   row are left out.
-* ``make formal`` was not measured on a free 2-core machine. From the CPU
-  times of ``formal/README.rst`` it needs 33 minutes of CPU and about 17 to
-  18 minutes on 2 cores, set by the 14.5-minute stage4 task of the forwarding
-  proof, so CI's formal step takes more than half of its 30-minute aim.
-  On the shared 8-core machine (load about 95) a full run did not finish in
-  36 minutes.
-
-Deviations and limits of the design
------------------------------------
-
+* ``make formal`` was not measured on a free 2-core machine. It needs about
+  49 minutes of CPU time on the final RTL (``formal/README.rst``), the
+  18-minute stage4 task of the forwarding proof the longest.
 * The 82-bit ahead test and the retire decision at stage 12 are formed from
   the forwarded row in the same cycle, not from picks registered a stage
   early. In ``make synth`` of the final RTL the worst path into stage 13 of

@@ -20,12 +20,14 @@ scrubber.
 
 - Four credit-based input channels (send_req, fb_in, rx_pkt, egress_obs) with
   timestamp regression checks, in-order answers and `init_done_o` gating the
-  credits after reset.
+  credits after reset. A source with no credit slack keeps one event per
+  cycle per lane, since scrubs take only cycles that no event could use.
 - Send lane: slow start, additive increase with the proportional probe, PD
   decrease clamped to a halving once per control interval, rate-velocity
   washout, rate-relative staleness, capacity-derived floor and slope, and an
   SFQ virtual clock with per-flow finish tags, the 50 ms idle-credit rule and
-  a reciprocal-based wait with a per-flow monotonic deadline.
+  a reciprocal-based wait with a per-flow monotonic deadline. A stale finish
+  tag never comes back as valid (engine-wide epoch stamps, 82-bit V and F).
 - Receive lane: dwell-weighted boxcar estimate with the adaptive window, early
   close, onset and gap restarts and the window MIN of the capacity code.
 - Egress lane: queue mark with MAX combine, busy-period capacity estimator and
@@ -35,7 +37,7 @@ scrubber.
 - SECDED on every 64-bit RAM word, correction and write-back of single-bit
   errors, poisoning and recovery on double-bit errors, background scrubbing.
 - AXI4-Lite control with context commands, staged parameter sets checked
-  against the coupling relations of the algorithm, error counters, an error
+  against every coupling relation of the algorithm, error counters, an error
   log and an interrupt. The register header for software is `sw/cs_regs.h`.
 
 ## Documents
@@ -43,8 +45,11 @@ scrubber.
 The design is described in `doc/`: `specification.rst` (lanes, pipelines,
 formats, hazards), `interface.rst` (ports, credits, reset, registers,
 commands, what happens when requests meet) and one chapter per unit. The
-review of the plan is in `doc/design_review.rst`, the test plan in
-`doc/test_plan.rst` and the open items in `doc/known_issues.rst`.
+reviews of the plan and of later changes are in `doc/design_review.rst`, the
+test plan in `doc/test_plan.rst` and the open items in
+`doc/known_issues.rst`. The proofs are described in `formal/README.rst`,
+coverage in `dv/coverage/README.rst`, the mutants in `dv/mutants/README.rst`
+and the layout in `pnr/README.rst`.
 
 ## Building and testing
 
@@ -53,22 +58,39 @@ make lint                      # Verilator -Wall and slang on every build
 make test                      # the whole suite, unit and top-level tests
 make test TEST=rtt_fair SEED=3 # one top-level test
 make test UNIT=cs_rate SEED=1  # one unit testbench
-make elab                      # synthesis lint: no latch, loop or bad net
-make synth                     # full-size synthesis at the slow corner
-make mutants                   # the mutant table against its tests
-make formal PROP=pacer_order   # one proof at 8 aggregates and 16 flows
 make coverage                  # line, branch and cover-point coverage in Verilator
+make elab                      # synthesis lint: no latch, loop or bad net
+make mutants                   # the mutant table against its tests
+make formal                    # every proof at 8 aggregates and 16 flows
+make formal PROP=pacer_order   # one proof
+make synth                     # full-size synthesis at the slow corner
+make pnr                       # layout at 512 aggregates and 2,048 flows
 ```
 
-`.ci/run` installs what it needs and runs lint, test, coverage, elab and mutants. The
-tools that run each step and their versions are listed in `tools/README.rst`.
+`.ci/run` installs what it needs and runs lint, test, coverage, elab, mutants
+and formal. `make synth` and `make pnr` stay outside it. The tools that run
+each step and their versions are listed in `tools/README.rst`.
 
 ## Sizes
 
 `cs_cfg_t` in `rtl/cs_pkg.sv` holds every size. `cs_top` defaults to 4,096
 aggregates and 16,384 flows. The formal proofs run at 8 aggregates and 16
-flows (`cs_top_formal`), and the layout is meant to run at 512 aggregates and
-2,048 flows (`cs_top_layout`) from the same configuration struct.
+flows (`cs_top_formal`), and the layout runs at 512 aggregates and 2,048
+flows (`cs_top_layout`) from the same configuration struct.
+
+## Status
+
+This is not release 1.0. Of the release checks of the requirements these do
+not pass yet, each with its figure below and its entry in
+`doc/known_issues.rst`:
+
+- 400 MHz on the full-size netlist as written (`make synth`);
+- the layout (`make pnr`): detailed routing did not converge in two attempts,
+  so the routed timing and the equivalence of the routed netlist are not
+  known;
+- the closed-loop fairness target (`rtt_fair`), which the law as the
+  algorithm document writes it misses in the design and in two independent
+  floating-point readings alike.
 
 ## Measured results
 
@@ -79,18 +101,21 @@ requirements. Misses are listed in `doc/known_issues.rst`.
 |---|---|---|---|
 | send_req to send_rsp, empty queue | 20 cycles or fewer | 19 cycles | `make test TEST=latency SEED=1` |
 | Throughput, timestamps with the clock | 1 send and 1 rx event per cycle | 1.000 and 1.000 per cycle over 100,000 events each | `make test TEST=throughput_strict SEED=1` |
+| Throughput, sources with no credit slack | 1 send and 1 rx event per cycle | 70,000 events each in 70,000 cycles, past the scrub guard | `make test TEST=zero_slack SEED=1` |
 | Throughput, compressed time | (no target) | 0.25 send and 0.14 rx events per cycle | `make test TEST=throughput_strict SEED=1` |
 | Wait accuracy | within 2^-12 relative | worst 2^-12.89 with the 0.5 ns rounding, waits above 4,096 ns | `make test TEST=wait_sweep SEED=1` |
 | ece accuracy | within 1 LSB | worst 0.500031 LSB | `make test TEST=ece_sweep SEED=1` |
-| Accepted event answered or logged | within 64 cycles | 49 cycles, directed worst case | `make test TEST=answer_bound SEED=1` |
-| Closed loop, rates of 1 ms and 20 ms RTT | within 10 % | 22.9 % apart (missed) | `make test TEST=rtt_fair SEED=3` |
+| Accepted event answered or logged | within 64 cycles | 48 cycles, directed worst case | `make test TEST=answer_bound SEED=1` |
+| Closed loop, rates of 1 ms and 20 ms RTT | within 10 % | 22.9 % apart (missed); loop model 23.7 %, second reading 22.9 % | `make test TEST=rtt_fair SEED=3` |
 | Closed loop, standing queue | within 25 % of q* | +3.4 % | `make test TEST=rtt_fair SEED=3` |
-| Clock at the ASAP7 slow corner, netlist as written | 2.5 ns, no negative slack | worst -306.2 ps, total -56.5 ns (missed) | `make synth` |
-| Same, layout estimate of synthesis | | +61.9 ps | `make synth` |
-| Size at 4,096 aggregates and 16,384 flows | | 278,229 cells, 52,734 flops, 1,184 register-file macros, 368,298 um2 | `make synth` |
-| Coverage after the listed exclusions | 90 % of lines and branches, every cover point | 100.0 % of lines, 99.8 % of branches, 66 of 66 cover points | `make coverage` |
+| Clock at the ASAP7 slow corner, netlist as written | 2.5 ns, no negative slack | worst -415.3 ps, total -53.8 ns (missed) | `make synth` |
+| Same, layout estimate of synthesis | | +63.9 ps | `make synth` |
+| Size at 4,096 aggregates and 16,384 flows | | 305,774 cells, 56,419 flops, 1,184 register-file macros, 372,577 um2 | `make synth` |
+| Layout at 512 aggregates and 2,048 flows | every net routed, no DRC, no negative slack at WC and BC | not reached: 10,603 router DRC violations left after nine iterations, best of two attempts (missed) | `make pnr` |
+| Gate-level test and reset from X, synthesized layout netlist | pass | both pass | `make pnr-gate-test`, `make pnr-reset-x` |
+| Coverage after the listed exclusions | 90 % of lines and branches, every cover point | 100.0 % of lines, 99.7 % of branches, 66 of 66 cover points | `make coverage` |
 | Mutants | 30 one-line faults, at most two waived | 28 killed, 2 waived | `make mutants` |
-| Proofs at 8 aggregates and 16 flows | queues, answer bound, pacer_order, rate bounds, forwarding | all five proven by k-induction and run in CI, scope and depth in `formal/README.rst` | `make formal` |
+| Proofs at 8 aggregates and 16 flows | ordering, forwarding, rate bounds, queues, answer bound | all nine tasks of the six proofs proven by k-induction, scope and depth in `formal/README.rst`; the r/2 cut is proven on the cut coefficient only | `make formal` |
 
-`make test` runs 64 unit and top-level tests and the closed loop, which is
-listed as a known issue. No layout has been run yet.
+`make test` runs 69 unit and top-level runs and the closed loop, which
+is listed as a known issue.
