@@ -1,9 +1,11 @@
 // Egress lane: port mark, busy-period capacity estimator and the quarter-log2
 // capacity code, one observation per cycle. The mark is formed and published
 // in the issue cycle. The window state is updated in stage 1 and the estimate
-// in stage 7, each read a stage ahead with the younger writes forwarded, and
-// the code follows in stage 8. The response leaves E_LATENCY - 1 cycles after
-// issue with the code of every older observation.
+// in stage 7, each read a stage ahead with the write of the next stage
+// forwarded, and the code follows in stage 8. cs_evq issues two observations
+// of one port at least two cycles apart, so no other write is pending. The
+// response leaves E_LATENCY - 1 cycles after issue with the code of every
+// older observation.
 module cs_egress
   import cs_pkg::*;
 #(
@@ -59,9 +61,8 @@ module cs_egress
 
   // est - est/16 + rate/16, each sixteenth truncated, modulo 2^EST_W. The
   // three terms go through one level of three-input adders, and the sum and
-  // carry words meet in a carry-select adder of BLOCK_W-bit blocks. Back-to-
-  // back closes of one port loop through this step, and a ripple carry over
-  // the whole width misses the clock.
+  // carry words meet in a carry-select adder of BLOCK_W-bit blocks, so the
+  // step fits behind the rise compare in one cycle.
   localparam int unsigned BLOCK_W = 8;
   localparam int unsigned BLOCKS = EST_W / BLOCK_W;
 
@@ -79,15 +80,15 @@ module cs_egress
 
     // The subtraction adds the complement, and its +1 takes the free low
     // bit of the carry word.
-    kept  = ~(estimate >> 4);
-    added = rate >> 4;
+    kept     = ~(estimate >> 4);
+    added    = rate >> 4;
     sum      = estimate ^ kept ^ added;
     majority = (EST_W - 1)'((estimate & kept) | (estimate & added) | (kept & added));
     carry    = {majority, 1'b1};
 
     carry_in = 1'b0;
     for (int b = 0; b < BLOCKS; b++) begin
-      low  = {1'b0, sum[b*BLOCK_W+:BLOCK_W]} + {1'b0, carry[b*BLOCK_W+:BLOCK_W]};
+      low = {1'b0, sum[b*BLOCK_W+:BLOCK_W]} + {1'b0, carry[b*BLOCK_W+:BLOCK_W]};
       high = {1'b0, sum[b*BLOCK_W+:BLOCK_W]} + {1'b0, carry[b*BLOCK_W+:BLOCK_W]} + 1'b1;
       result[b*BLOCK_W+:BLOCK_W] = carry_in ? high[BLOCK_W-1:0] : low[BLOCK_W-1:0];
       carry_in = carry_in ? high[BLOCK_W] : low[BLOCK_W];
@@ -224,14 +225,13 @@ module cs_egress
   // ---------------------------------------------------------------------------
 
   // The filter result is stored in stage 8, together with the code, and the
-  // read in stage 6 takes it from stages 7 and 8 while it is not stored yet.
-  // This keeps the port decode and the eight copies off the filter's output.
+  // read in stage 6 takes it from stage 8 while it is not stored yet. The
+  // observation in stage 7 is never of the read port.
   logic  [NUM_PORT_MAX-1:0]            est_valid_q;
   logic  [NUM_PORT_MAX-1:0][EST_W-1:0] est_q;
   logic  [      PORT_W-1:0]            read_port;
   logic                                s7_known_q;
   logic  [       EST_W-1:0]            s7_est_q;
-  logic  [      PORT_W-1:0]            home_port;
   logic                                home_close;
   logic                                higher;
   logic  [       EST_W-1:0]            decayed;
@@ -242,17 +242,13 @@ module cs_egress
   logic  [       EST_W-1:0]            s8_est_q;
   lane_t                               last;
 
-  assign home_port = lane_q[HOME_EST].port;
   assign home_close = valid_q[HOME_EST] && close_q[HOME_EST];
   assign read_port = lane_q[HOME_EST-1].port;
   assign last = lane_q[LAST];
 
   always_ff @(posedge clk_i) begin
     if (valid_q[HOME_EST-1]) begin
-      if (home_close && home_port == read_port) begin
-        s7_known_q <= est_valid_next;
-        s7_est_q   <= est_next;
-      end else if (s8_update_q && last.port == read_port) begin
+      if (s8_update_q && last.port == read_port) begin
         s7_known_q <= s8_valid_q;
         s7_est_q   <= s8_est_q;
       end else begin
@@ -387,12 +383,33 @@ module cs_egress
   assert property (rate_valid == home_close)
   else $error("drain rate not at the estimate stage");
 
-  // The estimate read ahead is the port's estimate with the write of stage 8
+  // The estimate read ahead is the port's estimate as stored now
   estimate_read_a :
-  assert property (home_close |-> ((s8_update_q && last.port == home_port)
-      ? (s7_known_q == s8_valid_q && s7_est_q == s8_est_q)
-      : (s7_known_q == est_valid_q[home_port] && s7_est_q == est_q[home_port])))
+  assert property (home_close |-> s7_known_q == est_valid_q[lane_q[HOME_EST].port]
+      && s7_est_q == est_q[lane_q[HOME_EST].port])
   else $error("estimate read ahead differs from the port's estimate");
+
+  // The window and the estimate are each read a stage ahead with only the
+  // next stage's write forwarded, so cs_evq holds an observation of the port
+  // that issued in the cycle before.
+  port_spacing_a :
+  assert property (in_valid_i && $past(in_valid_i) |-> in_obs_i.port != $past(in_obs_i.port))
+  else $error("observations of port %0d in consecutive cycles", $sampled(in_obs_i.port));
+
+  // The window tests take t_ns as never below the window's own times.
+  logic [T_W-1:0] last_t_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_t_q <= '0;
+    end else if (in_valid_i) begin
+      last_t_q <= in_obs_i.t_ns;
+    end
+  end
+
+  time_order_a :
+  assert property (in_valid_i |-> in_obs_i.t_ns >= last_t_q)
+  else $error("observation at t_ns %0d after one at %0d", $sampled(in_obs_i.t_ns), last_t_q);
 
   for (genvar p = 0; p < NUM_PORT_MAX; p++) begin : g_code_checks
     code_known_a :

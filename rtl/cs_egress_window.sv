@@ -1,10 +1,10 @@
 // Window state of the egress capacity estimator, one window per port. The
 // port's window is read in the acceptance cycle, a cycle ahead of issue, with
-// the write of stage 1 forwarded. Stage 0 takes the write of the next stage-1
-// observation instead when it is of the same port, and forms every test of the
-// fold decision, the window length and the drained bytes. Stage 1 decides
-// from those registered results and writes the window back, so back-to-back
-// observations of one port see each other's updates.
+// the write of stage 1 forwarded. Stage 0 forms every test of the fold
+// decision, the window length and the drained bytes from that read alone, and
+// stage 1 decides from the registered results and writes the window back.
+// Two observations of one port issue at least two cycles apart, so the write
+// of one always reaches the read of the next.
 module cs_egress_window
   import cs_pkg::*;
 #(
@@ -35,17 +35,69 @@ module cs_egress_window
   localparam int unsigned FILL_W = 32;
   localparam int unsigned BALANCE_W = FILL_W + 4;
   localparam int unsigned NEED_W = QUEUED_W + 1;
-  localparam int unsigned STALE_W = $bits(params_i.est_stale);
-  localparam int unsigned SPACING_W = $bits(params_i.fold_spacing);
   localparam logic signed [BALANCE_W-1:0] EMPTY_STEP = -BALANCE_W'(7);
   localparam logic signed [BALANCE_W-1:0] BUSY_STEP = BALANCE_W'(1);
+  localparam int unsigned HIGH_W = T_W - ELAPSED_W;
+  localparam int unsigned TEST_W = ELAPSED_W + 2;
+  localparam int unsigned BLOCK_W = 8;
+  localparam int unsigned SUM_W = 48;
+  localparam int unsigned BLOCKS = SUM_W / BLOCK_W;
 
-  // Saturating elapsed time, limited to ELAPSED_W bits
-  function automatic logic [ELAPSED_W-1:0] gap(input logic [T_W-1:0] t_now,
-                                               input logic [T_W-1:0] t_then);
-    logic [T_W-1:0] difference;
-    difference = cs_elapsed(t_now, t_then);
-    return (difference[T_W-1:ELAPSED_W] != '0) ? '1 : difference[ELAPSED_W-1:0];
+  // a + b + carry_in with its carry out, in a carry-select adder of BLOCK_W-bit
+  // blocks. Stage 0 starts at the observation, and a ripple carry over 40 bits
+  // and more, which synthesis builds when left alone, misses the clock.
+  function automatic logic [SUM_W:0] select_sum(input logic [SUM_W-1:0] a,
+                                                input logic [SUM_W-1:0] b, input logic carry_in);
+    logic [BLOCK_W:0] low;
+    logic [BLOCK_W:0] high;
+    logic [SUM_W-1:0] result;
+    logic             carry;
+    carry = carry_in;
+    for (int block = 0; block < BLOCKS; block++) begin
+      low = {1'b0, a[block*BLOCK_W+:BLOCK_W]} + {1'b0, b[block*BLOCK_W+:BLOCK_W]};
+      high = {1'b0, a[block*BLOCK_W+:BLOCK_W]} + {1'b0, b[block*BLOCK_W+:BLOCK_W]} + 1'b1;
+      result[block*BLOCK_W+:BLOCK_W] = carry ? high[BLOCK_W-1:0] : low[BLOCK_W-1:0];
+      carry = carry ? high[BLOCK_W] : low[BLOCK_W];
+    end
+    return {carry, result};
+  endfunction
+
+  // The upper part of t_now - t_then is nonzero, given the upper parts of both
+  // times, the borrow of the lower part and t_now >= t_then.
+  function automatic logic beyond(input logic [HIGH_W-1:0] now_high,
+                                  input logic [HIGH_W-1:0] then_high, input logic borrow);
+    return now_high != then_high + HIGH_W'(borrow);
+  endfunction
+
+  // The lower part of t_now - t_then, and the borrow above it
+  function automatic logic [ELAPSED_W:0] since(input logic [ELAPSED_W-1:0] now_low,
+                                               input logic [ELAPSED_W-1:0] then_low);
+    logic [ELAPSED_W-1:0] then_inverted;
+    logic [      SUM_W:0] sum;
+    then_inverted = ~then_low;
+    sum = select_sum(SUM_W'(now_low), SUM_W'(then_inverted), 1'b1);
+    return {!sum[ELAPSED_W], sum[ELAPSED_W-1:0]};
+  endfunction
+
+  // a + b + c + 1 + carry_in. One level of full adders leaves a sum and a
+  // carry word, and the +1 takes the free low bit of the carry word, so the
+  // three terms cost one carry chain.
+  function automatic logic [TEST_W-1:0] sum_of_three(
+      input logic [TEST_W-1:0] a, input logic [TEST_W-1:0] b, input logic [TEST_W-1:0] c,
+      input logic carry_in);
+    logic [TEST_W-1:0] sum;
+    logic [TEST_W-1:0] carry;
+    sum   = a ^ b ^ c;
+    carry = {(TEST_W - 1)'((a & b) | (a & c) | (b & c)), 1'b1};
+    return TEST_W'(select_sum(SUM_W'(sum), SUM_W'(carry), carry_in));
+  endfunction
+
+  // The lower part of an elapsed time minus a limit is not negative. The sum
+  // holds the lower ELAPSED_W bits of both times and the limit. With a borrow
+  // the true lower part is 2^ELAPSED_W higher, so the sum need only reach
+  // -2^ELAPSED_W.
+  function automatic logic reaches(input logic [TEST_W-1:0] sum, input logic borrow);
+    return borrow ? (sum[TEST_W-1:TEST_W-2] != 2'b10) : !sum[TEST_W-1];
   endfunction
 
   // A balance after one counted observation. Only the low nibble adds, and
@@ -97,20 +149,18 @@ module cs_egress_window
   logic                       s1_valid_q;
   logic    [      PORT_W-1:0] s1_port_q;
   window_t                    read_q;
-  logic                       forward_q;
 
-  // The read takes the write of the current stage-1 observation, which lands
-  // at the end of this cycle. The observation now in stage 0 writes at the
-  // end of the next one, so stage 0 forwards that write itself.
+  // The read takes the write of the stage-1 observation, which lands at the
+  // end of this cycle. An observation of the same port is never in stage 0
+  // while its predecessor is in stage 1, so no other write is pending.
   always_ff @(posedge clk_i) begin
     if (next_valid_i) begin
-      read_q    <= (s1_valid_q && s1_port_q == next_port_i) ? written : window_q[next_port_i];
-      forward_q <= valid_i && (obs_i.port == next_port_i);
+      read_q <= (s1_valid_q && s1_port_q == next_port_i) ? written : window_q[next_port_i];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 0: forwarding, then the tests and the counted window
+  // Stage 0: tests and the counted window
   // ---------------------------------------------------------------------------
 
   logic        [      T_W-1:0] s1_t_q;
@@ -131,102 +181,68 @@ module cs_egress_window
   logic                        count;
   logic                        reopen;
   logic                        close;
-  logic                        forward;
-  window_t                     stored;
-  window_t                     current;
   logic        [   NEED_W-1:0] need;
-  logic signed [BALANCE_W-1:0] step;
   logic                        counting;
   logic        [   FILL_W-1:0] fill_next;
-  logic signed [BALANCE_W-1:0] balance_stored;
-  logic signed [BALANCE_W-1:0] balance_forward;
+  logic signed [BALANCE_W-1:0] balance_next;
   logic                        stale;
   logic                        late;
   logic                        empty_window;
   logic                        enough;
-
-  // A closing window is never longer than est_stale, and est_stale and
-  // fold_spacing are far below 2^ELAPSED_W - 1, so the tests compare the raw
-  // differences and the saturation of the length never changes them.
-  function automatic logic stale_after(input logic [T_W-1:0] t_now, input logic [T_W-1:0] start,
-                                       input logic [STALE_W-1:0] limit);
-    return {1'b0, t_now} > {1'b0, start} + (T_W + 1)'(limit);
-  endfunction
-
-  function automatic logic late_after(input logic [T_W-1:0] t_now, input logic [T_W-1:0] fold_t,
-                                      input logic [SPACING_W-1:0] spacing);
-    return (spacing == '0) || ({1'b0, t_now} >= {1'b0, fold_t} + (T_W + 1)'(spacing));
-  endfunction
-
-  // The stage-1 observation writes its port's window at the end of this
-  // cycle, so an observation of the same port takes that write instead.
-  assign forward = forward_q;
-  assign stored = read_q;
-  assign current = forward ? written : stored;
+  logic        [ELAPSED_W-1:0] length;
+  logic        [  DRAIN_W-1:0] delta;
 
   // Counting stops once q0 plus the observations reaches the top of the fill
   // counter, and the balance (observations minus eight per empty one) with
   // it. Both are counted here, and stage 1 only picks them.
   assign need = NEED_W'(obs_i.queued) + NEED_W'(params_i.est_pkts);
-  assign step = (obs_i.queued == '0) ? EMPTY_STEP : BUSY_STEP;
-  assign counting = (current.fill != '1);
-  assign fill_next = current.fill + FILL_W'(counting);
-  assign enough = ({1'b0, current.fill} + (FILL_W + 1)'(counting)) >= (FILL_W + 1)'(need);
+  assign counting = (read_q.fill != '1);
+  assign fill_next = read_q.fill + FILL_W'(counting);
+  assign enough = ({1'b0, read_q.fill} + (FILL_W + 1)'(counting)) >= (FILL_W + 1)'(need);
+  assign balance_next = counted(read_q.balance, counting, obs_i.queued == '0);
 
-  // The balance and the time tests are formed for each window the
-  // observation can find, the one read and the two that stage 1 can leave,
-  // and stage 1's decisions pick among the results. A window that stage 1
-  // reopens has a fill of q0, which is never 2^32 - 1, so it always counts.
-  assign balance_stored = counted(stored.balance, stored.fill != '1, obs_i.queued == '0);
-  assign balance_forward = reopen ? step : counted(
-      s1_balance_next_q, s1_fill_next_q != '1, obs_i.queued == '0
+  // Observations arrive in timestamp order, so t_ns is never below the start
+  // or the last fold of its window. Each elapsed time is split at ELAPSED_W
+  // bits, and each test is formed from the lower parts as one three-term sum
+  // beside the subtract, not behind it. The limits are far below
+  // 2^ELAPSED_W, so an elapsed time with a nonzero upper part passes both.
+  // Only a closing window needs its length, and it is never longer than
+  // est_stale, so the length is the lower part alone.
+  logic [ELAPSED_W:0] since_start;
+  logic [ELAPSED_W:0] since_fold;
+  logic               start_long;
+  logic               fold_long;
+  logic [ TEST_W-1:0] stale_sum;
+  logic [ TEST_W-1:0] late_sum;
+
+  assign since_start = since(obs_i.t_ns[ELAPSED_W-1:0], read_q.start[ELAPSED_W-1:0]);
+  assign since_fold = since(obs_i.t_ns[ELAPSED_W-1:0], read_q.fold[ELAPSED_W-1:0]);
+  assign start_long = beyond(
+      obs_i.t_ns[T_W-1:ELAPSED_W], read_q.start[T_W-1:ELAPSED_W], since_start[ELAPSED_W]
+  );
+  assign fold_long = beyond(
+      obs_i.t_ns[T_W-1:ELAPSED_W], read_q.fold[T_W-1:ELAPSED_W], since_fold[ELAPSED_W]
   );
 
-  always_comb begin
-    if (!forward) begin
-      stale = stale_after(obs_i.t_ns, stored.start, params_i.est_stale);
-      late  = late_after(obs_i.t_ns, stored.fold, params_i.fold_spacing);
-    end else begin
-      stale = reopen ? stale_after(obs_i.t_ns, s1_t_q, params_i.est_stale) :
-          stale_after(obs_i.t_ns, s1_window_q.start, params_i.est_stale);
-      late = fold ? late_after(obs_i.t_ns, s1_t_q, params_i.fold_spacing) :
-          late_after(obs_i.t_ns, s1_window_q.fold, params_i.fold_spacing);
-    end
-  end
+  // length - est_stale - 1 and gap - fold_spacing
+  assign stale_sum = sum_of_three(
+      TEST_W'(obs_i.t_ns[ELAPSED_W-1:0]),
+      ~TEST_W'(read_q.start[ELAPSED_W-1:0]),
+      ~TEST_W'(params_i.est_stale),
+      1'b0
+  );
+  assign late_sum = sum_of_three(
+      TEST_W'(obs_i.t_ns[ELAPSED_W-1:0]),
+      ~TEST_W'(read_q.fold[ELAPSED_W-1:0]),
+      ~TEST_W'(params_i.fold_spacing),
+      1'b1
+  );
 
-  // The window length, the drained bytes and the empty-window test likewise
-  // are formed from each start the observation can find.
-  logic [ELAPSED_W-1:0] length_stored;
-  logic [ELAPSED_W-1:0] length_reopened;
-  logic [ELAPSED_W-1:0] length_kept;
-  logic [  DRAIN_W-1:0] delta_stored;
-  logic [  DRAIN_W-1:0] delta_reopened;
-  logic [  DRAIN_W-1:0] delta_kept;
-  logic [ELAPSED_W-1:0] length;
-  logic [  DRAIN_W-1:0] delta;
-
-  assign length_stored = gap(obs_i.t_ns, stored.start);
-  assign length_reopened = gap(obs_i.t_ns, s1_t_q);
-  assign length_kept = gap(obs_i.t_ns, s1_window_q.start);
-  assign delta_stored = obs_i.drained_bytes - stored.bytes;
-  assign delta_reopened = obs_i.drained_bytes - s1_bytes_q;
-  assign delta_kept = obs_i.drained_bytes - s1_window_q.bytes;
-
-  always_comb begin
-    if (!forward) begin
-      length       = length_stored;
-      delta        = delta_stored;
-      empty_window = obs_i.t_ns <= stored.start;
-    end else if (reopen) begin
-      length       = length_reopened;
-      delta        = delta_reopened;
-      empty_window = obs_i.t_ns <= s1_t_q;
-    end else begin
-      length       = length_kept;
-      delta        = delta_kept;
-      empty_window = obs_i.t_ns <= s1_window_q.start;
-    end
-  end
+  assign stale = start_long || reaches(stale_sum, since_start[ELAPSED_W]);
+  assign late = fold_long || reaches(late_sum, since_fold[ELAPSED_W]);
+  assign empty_window = (obs_i.t_ns == read_q.start);
+  assign length = since_start[ELAPSED_W-1:0];
+  assign delta = DRAIN_W'(select_sum(SUM_W'(obs_i.drained_bytes), SUM_W'(~read_q.bytes), 1'b1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -242,9 +258,9 @@ module cs_egress_window
       s1_t_q            <= obs_i.t_ns;
       s1_bytes_q        <= obs_i.drained_bytes;
       s1_queued_q       <= obs_i.queued;
-      s1_window_q       <= current;
+      s1_window_q       <= read_q;
       s1_fill_next_q    <= fill_next;
-      s1_balance_next_q <= forward ? balance_forward : balance_stored;
+      s1_balance_next_q <= balance_next;
       s1_stale_q        <= stale;
       s1_late_q         <= late;
       s1_empty_window_q <= empty_window;
@@ -323,9 +339,12 @@ module cs_egress_window
       )) begin : g_width_check
     $error("cs_egress_window: ELAPSED_W must exceed the spacing fields");
   end
+  if (SUM_W % BLOCK_W != 0 || SUM_W < TEST_W || SUM_W < DRAIN_W) begin : g_sum_check
+    $error("cs_egress_window: the select adder is narrower than its operands");
+  end
 
   // The port comes a cycle ahead, and the window read then is the port's
-  // window now unless the stage-1 observation is of the same port.
+  // window as stage 1 leaves it.
   port_ahead_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $past(
       next_valid_i
@@ -335,9 +354,8 @@ module cs_egress_window
   else $error("observation without its port given ahead");
 
   read_ahead_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |->
-      forward_q == (s1_valid_q && s1_port_q == obs_i.port)
-      && (forward_q || read_q == window_q[obs_i.port]))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && !(s1_valid_q && s1_port_q == obs_i.port) |-> read_q == window_q[obs_i.port])
   else $error("window read ahead differs from the port's window");
 
   // The balance never exceeds the count of observations in the window.
@@ -357,21 +375,38 @@ module cs_egress_window
     else $error("port %0d window closed", p);
   end
 
-  // The tests formed in stage 0 are those of the saturated lengths, and the
-  // counted window is that of the window read.
-  logic counting_read;
-  logic [FILL_W:0] fill_read_next;
+  // The tests formed in stage 0 are those of the saturated elapsed times, and
+  // the counted window is that of the window read.
+  function automatic logic [ELAPSED_W-1:0] gap(input logic [T_W-1:0] t_now,
+                                               input logic [T_W-1:0] t_then);
+    logic [T_W-1:0] difference;
+    difference = cs_elapsed(t_now, t_then);
+    return (difference[T_W-1:ELAPSED_W] != '0) ? '1 : difference[ELAPSED_W-1:0];
+  endfunction
+
+  logic                 counting_read;
+  logic [     FILL_W:0] fill_read_next;
+  logic [ELAPSED_W-1:0] length_read;
+  logic [ELAPSED_W-1:0] gap_read;
 
   assign counting_read  = (s1_window_q.fill != '1);
   assign fill_read_next = {1'b0, s1_window_q.fill} + (FILL_W + 1)'(counting_read);
+  assign length_read    = gap(s1_t_q, s1_window_q.start);
+  assign gap_read       = gap(s1_t_q, s1_window_q.fold);
+
+  window_times_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q |->
+      s1_t_q >= s1_window_q.start && s1_t_q >= s1_window_q.fold)
+  else $error("observation older than its window");
 
   tests_match_lengths_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q |->
-      s1_stale_q == (s1_length_q > ELAPSED_W'(params_i.est_stale))
-      && s1_late_q == (gap(
-      s1_t_q, s1_window_q.fold
-  ) >= ELAPSED_W'(params_i.fold_spacing)) && s1_empty_window_q == (s1_length_q == '0) && s1_enough_q
-      == (fill_read_next >= (FILL_W + 1)'(s1_queued_q) + (FILL_W + 1)'(params_i.est_pkts)))
+      s1_length_q == ELAPSED_W'(cs_elapsed(
+      s1_t_q, s1_window_q.start
+  )) && s1_stale_q == (length_read > ELAPSED_W'(params_i.est_stale)) &&
+      s1_late_q == (gap_read >= ELAPSED_W'(params_i.fold_spacing)) &&
+      s1_empty_window_q == (length_read == '0) && s1_enough_q ==
+      (fill_read_next >= (FILL_W + 1)'(s1_queued_q) + (FILL_W + 1)'(params_i.est_pkts)))
   else $error("window tests differ from the lengths");
 
   counted_window_a :

@@ -75,15 +75,15 @@ module tb_cs_egress;
     int               code_high;
   } expect_t;
 
-  window_t                    windows          [NUM_PORT_MAX];
-  expect_t                    expected         [           $];
-  logic    [       ECN_W-1:0] visible_mark     [NUM_PORT_MAX];
-  logic    [         T_W-1:0] visible_t        [NUM_PORT_MAX];
+  window_t                    windows            [NUM_PORT_MAX];
+  expect_t                    expected           [           $];
+  logic    [       ECN_W-1:0] visible_mark       [NUM_PORT_MAX];
+  logic    [         T_W-1:0] visible_t          [NUM_PORT_MAX];
   bit                         pending_mark;
   int                         pending_port;
   logic    [       ECN_W-1:0] pending_value;
   logic    [         T_W-1:0] pending_t;
-  logic    [NUM_PORT_MAX-1:0] stamp_history    [longint];
+  logic    [NUM_PORT_MAX-1:0] stamp_history      [longint];
 
   longint                     cycle;
   int                         errors;
@@ -97,7 +97,10 @@ module tb_cs_egress;
   int                         replacements;
   int                         refused_rises;
   int                         decays;
-  int                         back_to_back;
+  int                         same_port_closes;
+  int                         alternating_closes;
+  int                         holds;
+  longint                     port_close_cycle   [NUM_PORT_MAX];
   int                         last_close_port;
   longint                     last_close_cycle;
 
@@ -272,8 +275,10 @@ module tb_cs_egress;
     end
     delta = (longint'(obs.drained_bytes) - longint'(windows[port].bytes0)) & (BYTES_MOD - 1);
     closes++;
-    if (last_close_port == port && last_close_cycle == issue - 1) back_to_back++;
-    last_close_port  = port;
+    if (port_close_cycle[port] == issue - 2) same_port_closes++;
+    if (last_close_cycle == issue - 1 && last_close_port != port) alternating_closes++;
+    port_close_cycle[port] = issue;
+    last_close_port = port;
     last_close_cycle = issue;
     rate_bounds(delta, length, rate_low, rate_high);
     filter(port, rate_low, rate_high, windows[port].q0 > 0 && obs.queued > 0);
@@ -447,6 +452,8 @@ module tb_cs_egress;
     real                               jitter;
     logic           [NUM_PORT_MAX-1:0] next_stamp;
     logic           [NUM_PORT_MAX-1:0] next_mark_en;
+    bit                                issuing;
+    int                                issuing_port;
 
     next_stamp   = stamp_en;
     next_mark_en = mark_en;
@@ -464,13 +471,21 @@ module tb_cs_egress;
 
     // The lane takes the port of each observation a cycle ahead of issue,
     // so the observation is drawn a cycle early and held here.
-    in_valid <= ahead_valid && rst_n;
+    issuing = ahead_valid && rst_n;
+    issuing_port = ahead_obs.port;
+    in_valid <= issuing;
     in_obs   <= ahead_obs;
-    if (ahead_valid && rst_n) model_observe(ahead_obs, cycle + 1, next_mark_en);
+    if (issuing) model_observe(ahead_obs, cycle + 1, next_mark_en);
     ahead_valid = 1'b0;
     next_valid <= 1'b0;
 
+    // As cs_evq, an observation of the port that issues next waits a cycle,
+    // and the ones behind it wait too.
     if (rst_n && script.size() > 0) begin
+      if (issuing && int'(script[0].port) == issuing_port) begin
+        holds++;
+        return;
+      end
       obs = script.pop_front();
       if (obs.t_ns > now_t) now_t = obs.t_ns;
       ahead(obs);
@@ -478,6 +493,10 @@ module tb_cs_egress;
     end
     port = next_link();
     if (!rst_n || port < 0 || $urandom_range(99) >= issue_rate) begin
+      return;
+    end
+    if (issuing && port == issuing_port) begin
+      holds++;
       return;
     end
     if (links[port].next_t > now_t) now_t = links[port].next_t;
@@ -575,7 +594,7 @@ module tb_cs_egress;
     $display("phase: 16-packet windows on a saturated port, none on an idle one");
     set_link(0, 1.25e9, 1.5, 1500);
     set_link(1, 1.0e9, 0.05, 1500);
-    wait_cycles(3000);
+    wait_cycles(6000);
     drain_lane();
     check_estimate(0, 1.25e9, 0.01);
     if (windows[1].known) fail("idle port has an estimate");
@@ -607,7 +626,7 @@ module tb_cs_egress;
     wait_cycles(500);
     first = model_code(0);
     set_link(0, 4.0e8, 1.5, 1500);
-    wait_cycles(8000);
+    wait_cycles(16000);
     drain_lane();
     check_at_least("decay steps", decays - decayed, 30);
     if (model_code(0) >= first) fail("estimate did not come down");
@@ -634,23 +653,25 @@ module tb_cs_egress;
     int replaced;
     $display("phase: rise only with both window edges backlogged");
     set_link(4, 1.0e8, 1.5, 1000);
-    wait_cycles(1500);
+    wait_cycles(3000);
     links[4].active = 1'b0;
     wait_cycles(20);
     now_t += 2_000_000;
     replaced = replacements;
     set_link(4, 6.0e8, 1.6, 1000);
-    wait_cycles(3000);
+    wait_cycles(6000);
     drain_lane();
     check_at_least("rises refused", refused_rises - refused, 1);
     check_at_least("rises taken", replacements - replaced, 1);
     check_estimate(4, 6.0e8, 0.02);
   endtask
 
-  // Every observation folds and closes, one a cycle, on one port
+  // Every observation folds and closes, on one port two cycles apart, then
+  // on two ports in turns, one a cycle
   task automatic phase_back_to_back();
-    int consecutive = back_to_back;
-    $display("phase: back-to-back folds on one port");
+    int same_port = same_port_closes;
+    int alternating = alternating_closes;
+    $display("phase: folds on one port two cycles apart, and on two ports in turns");
     params.fold_spacing = 32'd1;
     params.est_pkts = 8'd1;
     issue_rate = 100;
@@ -660,7 +681,29 @@ module tb_cs_egress;
     set_link(5, 2.0e9, 0.9, 1500);
     wait_cycles(400);
     drain_lane();
-    check_at_least("closes in consecutive cycles", back_to_back - consecutive, 300);
+    check_at_least("closes of one port two cycles apart", same_port_closes - same_port, 150);
+
+    // Fixed gaps, the second port half a gap behind the first
+    set_link(5, 1.25e9, 1.0, 1500);
+    set_link(6, 1.25e9, 1.0, 1500);
+    links[5].fixed   = 1'b1;
+    links[6].fixed   = 1'b1;
+    links[5].backlog = 30000.0;
+    links[6].backlog = 30000.0;
+    links[5].last_t  = now_t;
+    links[6].last_t  = now_t;
+    links[5].next_t  = now_t;
+    links[6].next_t  = now_t + longint'(links[6].gap_ns / 2.0);
+    wait_cycles(400);
+    links[5].fixed = 1'b0;
+    links[6].fixed = 1'b0;
+    set_link(5, 2.0e9, 0.9, 1500);
+    set_link(6, 1.0e9, 0.9, 1500);
+    wait_cycles(400);
+    drain_lane();
+    check_at_least("closes of two ports in consecutive cycles", alternating_closes - alternating,
+                   300);
+    check_at_least("closes of one port two cycles apart", same_port_closes - same_port, 450);
     params.fold_spacing = CS_PARAM_DEFAULT.fold_spacing;
     params.est_pkts = CS_PARAM_DEFAULT.est_pkts;
   endtask
@@ -808,6 +851,7 @@ module tb_cs_egress;
     issue_rate = 100;
     last_close_port = -1;
     last_close_cycle = -10;
+    for (int p = 0; p < NUM_PORT_MAX; p++) port_close_cycle[p] = -10;
     params = CS_PARAM_DEFAULT;
     mark_en = '1;
     stamp_en = '1;
@@ -847,6 +891,8 @@ module tb_cs_egress;
              ambiguous, nonzero_codes, stamps_applied);
     $display("closes %0d, rejected %0d, stale %0d, replaced %0d, refused rises %0d, decays %0d",
              closes, rejections, stale_reopens, replacements, refused_rises, decays);
+    $display("holds %0d, closes of one port two cycles apart %0d, of two ports in turns %0d",
+             holds, same_port_closes, alternating_closes);
     check_at_least("nonzero codes", nonzero_codes, 1000);
     check_at_least("MIN stamps applied", stamps_applied, 200);
     if (ambiguous * 20 > responses) fail("too many responses with two possible codes");
