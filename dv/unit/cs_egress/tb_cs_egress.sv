@@ -778,6 +778,37 @@ module tb_cs_egress;
     params = CS_PARAM_DEFAULT;
   endtask
 
+  // Windows across multiples of 2^40 ns, where the lower parts of the
+  // elapsed times borrow, and pauses longer than 2^40 ns
+  task automatic phase_wide_times();
+    longint          boundary;
+    longint unsigned bytes = 1_000_000;
+    int              closed = closes;
+    int              stale = stale_reopens;
+    $display("phase: windows across 2^40 ns boundaries, pauses beyond 2^40 ns");
+    params.fold_spacing = 32'd1000;
+    params.est_pkts = 8'd16;
+    params.est_stale = 36'd3000;
+    // Port 3 folds and closes 1,000 ns past the boundary.
+    boundary = ((now_t >> 40) + 1) << 40;
+    script_window(3, boundary - 1000, 2000, 17'h0, bytes, 17200, 1'b1);
+    // Port 2 counts an observation 5 ns past the boundary without a fold,
+    // then closes.
+    boundary += longint'(1) << 40;
+    script_window(2, boundary - 5, 2000, 17'h0, bytes, 16000, 1'b1);
+    // Port 5 reopens after a pause beyond 2^40 ns, goes stale 3,001 ns later
+    // across the next boundary, and port 3 goes stale after its pause.
+    boundary += longint'(1) << 40;
+    script.push_back(scripted(5, boundary - 100, 5, bytes));
+    script.push_back(scripted(5, boundary + 2901, 5, bytes + 3001));
+    script.push_back(scripted(3, boundary + 5000, 10, bytes + 40000));
+    while (script.size() > 0) wait_cycles(1);
+    drain_lane();
+    check_at_least("windows closed across a boundary", closes - closed, 2);
+    check_at_least("stale windows dropped", stale_reopens - stale, 3);
+    params = CS_PARAM_DEFAULT;
+  endtask
+
   // Rates just above and just below a code boundary, so that a small error
   // in the rate arithmetic moves the code
   task automatic phase_boundaries();
@@ -884,6 +915,7 @@ module tb_cs_egress;
     phase_back_to_back();
     phase_alternate_folds();
     phase_edges();
+    phase_wide_times();
     phase_boundaries();
     phase_random(20000);
 
