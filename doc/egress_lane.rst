@@ -10,12 +10,13 @@ mix of ports, with no stall.
 
 The estimator keeps all its state in flops, one set per port. The window
 state has its home in stage 1, the estimate in stage 7 and the published code
-in stage 8. Each is updated by a one-cycle step there, and read one stage
-ahead with the writes of younger stages forwarded, so back-to-back
-observations of one port update serially, however compressed their
-timestamps are. The unit is split into ``cs_egress`` (mark, estimate, code,
-response), ``cs_egress_window`` (window state) and ``cs_egress_rate`` (drain
-rate, with ``cs_recip``).
+in stage 8. Each is updated by a one-cycle step there and read one stage
+ahead, with the write of the next stage forwarded. cs_evq never issues two
+observations of one port in consecutive cycles (it holds the second one for a
+cycle), so that single bypass is enough, and observations of one port update
+serially however compressed their timestamps are. The unit is split into
+``cs_egress`` (mark, estimate, code, response), ``cs_egress_window`` (window
+state) and ``cs_egress_rate`` (drain rate, with ``cs_recip``).
 
 Ports
 -----
@@ -29,8 +30,9 @@ Port               Dir   Meaning
 ``stamp_en_i``     in    Stamping enable per port, read in stage 8.
 ``next_valid_i``,  in    An observation issues in the next cycle, and its
 ``next_port_i``          port (the acceptance cycle in cs_evq).
-``in_valid_i``,    in    The observation issued by cs_evq (stage 0).
-``in_obs_i``
+``in_valid_i``,    in    The observation issued by cs_evq (stage 0). Two
+``in_obs_i``             observations of one port are at least two cycles
+                         apart, and t_ns never decreases.
 ``rsp_valid_o``,   out   egress_rsp, 9 cycles after ``in_valid_i``.
 ``rsp_o``
 ``port_mark_o``    out   Mark of each port, written at the end of the issue
@@ -46,16 +48,16 @@ Stage  Work
 =====  =====================================================================
 -1     (acceptance in cs_evq) window read at ``next_port_i``, with the
        stage-1 write forwarded
-0      mark and ecn_out, port mark written; the write of the stage-1
-       observation forwarded; the tests of the fold decision, the counted
-       fill and balance, the window length and the drained bytes
+0      mark and ecn_out, port mark written; from the window read, the tests
+       of the fold decision, the counted fill and balance, the window length
+       and the drained bytes
 1      fold decision and window update (home); byte count normalized;
        reciprocal of the window length started
 2      byte mantissa times 10^9 / 2^14
 3-4    (reciprocal)
 5      times the reciprocal mantissa, as two 16x8 rows
 6      rows summed, aligned and saturated to the drain rate; estimate read,
-       with the stage-7 and stage-8 writes forwarded
+       with the stage-8 write forwarded
 7      estimate filter (home)
 8      estimate and code stored (code home); response formed from the code of
        older observations
@@ -169,12 +171,12 @@ For example, with est = 1,250,000,000 and r = 400,000,000 the new estimate is
 1,250,000,000 - 78,125,000 + 25,000,000 = 1,196,875,000. A port that has
 never closed a backlogged window has no estimate.
 
-Back-to-back closes of one port pass the estimate from one filter step to the
-next in a single cycle, so the decay is built for speed. Its three terms are
-reduced to a sum and a carry word by one level of three-input adders, and the
-two words meet in a carry-select adder of 8-bit blocks. The counted balance of
-the window state is formed in the same spirit, with only its low four bits
-added and the upper part taken as it is, plus one or minus one.
+The filter step sits behind the rise compare in one cycle, so the decay is
+built for speed. Its three terms are reduced to a sum and a carry word by one
+level of three-input adders, and the two words meet in a carry-select adder of
+8-bit blocks. The counted balance of the window state is formed in the same
+spirit, with only its low four bits added and the upper part taken as it is,
+plus one or minus one.
 
 Code
 ----
@@ -213,39 +215,58 @@ Forwarding
 
 Every state is read a stage ahead of its home, so that the home step starts
 from registers, and a read always finds the state left by every older
-observation.
+observation. The rule that makes this cheap is the spacing that cs_evq keeps:
+an observation whose port equals that of the observation issued in the cycle
+before is held for one cycle (:doc:`event_queues`). Observation k of a port is
+therefore at least two stages ahead of observation k+1 of the same port, and
+only the write of the next stage ever needs forwarding.
 
 The window is read in the acceptance cycle, one cycle before stage 0, at the
-port that cs_evq passes on ahead of the observation. That read takes the
-write of the observation then in stage 1. In stage 0, when the observation in
-stage 1 is of the same port, the window it writes at the end of that cycle is
-taken instead of the one read, and whether it is was also decided a cycle
-ahead. The port decode of the stored windows is thus off stage 0, which
-starts from registers only. Stage 0 then forms everything that stage 1
-decides on: the time
-tests (``length > est_stale``, ``gap >= fold_spacing``, ``length = 0``), the
+port that cs_evq passes on ahead of the observation. When the observation then
+in stage 1 is of the same port, the read takes the window that it writes at
+the end of that cycle. With the spacing rule that is the only write still
+pending, so stage 0 starts from the registered read alone and never looks at
+stage 1. For example, observations of port 2 issued in cycles 10 and 12 meet
+like this: the first is in stage 1 in cycle 11 and writes port 2's window at
+the end of it, and the second is accepted in cycle 11 and reads that window
+through the bypass. Observations of ports 2 and 3 in cycles 10 and 11 never
+touch each other's windows.
+
+Stage 0 forms everything that stage 1 decides on: the time tests
+(``length > est_stale``, ``gap >= fold_spacing``, ``length = 0``), the
 counted fill and balance, the ``fill >= q + est_pkts`` test, the window length
 for the reciprocal and the drained bytes. Stage 1 only picks from these
-registered results and writes the window back. The ``est_stale`` and
-``fold_spacing`` tests and the counted balance are formed for each window the
-observation can find (the window read, the one stage 1 leaves when it folds
-or reopens, and the one it leaves otherwise), and stage 1's decision picks
-among the results, so the decision is not followed by a wide select and an
-add in the same cycle. The window length, the drained bytes and the
-empty-window test are formed the same way for each start the observation can
-find.
+registered results and writes the window back.
+
+Stage 0 starts at the observation itself, so its arithmetic is kept short.
+Observations reach the lane in timestamp order (cs_evq discards a regressed
+one), so t is never below ``start`` or ``fold``. Each elapsed time is split
+at bit 40. The upper 24 bits only matter through a test for a nonzero upper
+part, which passes both limits because ``est_stale`` < 2^36 and
+``fold_spacing`` < 2^32. The lower part of each test is one three-term sum,
+``t - start - est_stale - 1`` and ``t - fold - fold_spacing`` over 42 bits,
+formed beside the subtract rather than behind it, and its sign (or, after a
+borrow out of the lower 40 bits, whether it reaches -2^40) gives the test.
+The subtracts and sums use carry-select adders of 8-bit blocks. The window
+length handed to the reciprocal is the lower 40 bits alone, because a window
+only closes when it is not longer than ``est_stale``. ``length = 0`` is
+tested as ``t = start``.
 
 The estimate is read in stage 6 and stored in stage 8, together with the
-code. The read takes the value from stage 7 when that observation closes a
-window of the same port, else from stage 8 when that one does, else the
-stored estimate.
+code. The read takes the value from stage 8 when that observation closes a
+window of the same port, else the stored estimate. The observation in stage 7
+is never of the same port.
 
-Back-to-back folds on one port, even closing in every cycle, therefore give
-the same results as the same observations spread out.
+Back-to-back folds on one port, closing every other cycle, therefore give the
+same results as the same observations spread out.
 
 Parameters are read in the stage that uses them: ``q_shift``, ``est_pkts``,
 ``fold_spacing`` and ``est_stale`` in stage 0. They change only during a
-quiesce, when the lane is empty.
+quiesce, when the lane is empty. Each enters a test as one operand of an
+adder or compare, and nothing in the lane is a function of the parameters
+alone, so the lane needs no constant derived at PARAM_LOAD. The coupling
+check refuses ``fold_spacing`` = 0, and with ordered timestamps such a
+spacing would fold every observation anyway.
 
 Reset
 -----
@@ -260,27 +281,35 @@ The unit testbench (``dv/unit/cs_egress``) feeds the lane from a fluid queue
 model per port (capacity, packet size, load, bursts and pauses), gives the
 port of each observation a cycle ahead as cs_evq does, and checks
 every response and every port mark against a model written from this
-chapter. The window rules of the model are exact. For the estimate it keeps
+chapter. Like cs_evq it holds an observation for a cycle behind one of the
+same port, together with everything after it. The window rules of the model
+are exact. For the estimate it keeps
 an interval that contains the hardware value whatever the reciprocal returns
 within its error bound, and the code of each response must lie between the
 codes of the two ends. The phases cover marks and the MAX combine with
 enables changing under traffic, 16-packet windows on a saturated port and no
 code on an idle one, the 1/8 empty rejection, the 1/16 decay, stale windows,
 the rise refused with an empty window edge and taken with both edges
-backlogged, back-to-back folds on one port closing in every cycle and folding
-every other cycle, windows exactly at the 1/8, ``est_stale`` and
+backlogged, folds on one port closing every other cycle, two ports closing
+in turns in every cycle, back-to-back observations of one port folding every
+other time, windows exactly at the 1/8, ``est_stale`` and
 ``fold_spacing`` limits, rates just above and below four code boundaries, and
-random links on all ports with the byte counter wrapping. It passes in
+random links on all ports with the byte counter wrapping. Within each
+scripted window at the limits the observations are two cycles apart, so each
+of them reads its window through the stage-1 bypass. It passes in
 two-state runs from random state, in four-state runs from X, and in
 Verilator.
 
 Synthesis of the unit alone at the slow corner, with 0.5 ns of input and
 output delay (``make synth-units SYNTH_UNITS=cs_egress``), meets the 2.5 ns
-clock both by the synthesis tool's layout estimate (17 ps to spare) and timed
-as written, before any net is buffered (38 ps, from the observation inputs to
-the window length). The worst path between registers is the forwarded window
-into the drained bytes of stage 0 (+63 ps). In ``make synth`` of the full
-design the worst path of the unit is the stale test of stage 0, which misses
-by 20 to 166 ps from run to run. Synthesis shares one compare for the two
-windows that stage 1 can leave and puts it behind the stage-1 decision and
-its fan-out (:doc:`known_issues`).
+clock by the synthesis tool's layout estimate with 119 ps to spare, and timed
+as written, before any net is buffered, with 122 ps. The worst path is the
+counted balance of stage 0 from the window read. The window's paths from the
+observation inputs have 600 ps or more to spare. Written as plain 64-bit
+subtracts and compares, for which synthesis built ripple carries, they
+missed by up to 181 ps. In ``make synth`` of the full design every endpoint
+of the unit meets the clock as written. The worst is the product of stage 2
+of the drain rate (+4 ps), and the window's worst is its read ahead from the
+egress_obs port (+187 ps). With the stage-0 bypass the window length and the
+stale test behind the stage-1 decision missed by 415 ps and 232 ps there, and
+the late test from the active parameter set by 108 ps.

@@ -186,9 +186,30 @@ R lane and E lane
 ~~~~~~~~~~~~~~~~~
 
 The R lane follows the same front end (stages 0 to 3) and cs_rxest owns
-stages 4 to ``R_WB``. :doc:`receive_lane` gives its stage table. The E lane
-is wholly inside cs_egress, which answers every egress_obs after exactly
-``E_LATENCY`` cycles (:doc:`egress_lane`).
+stages 4 to ``R_WB``. :doc:`receive_lane` gives its stage table.
+
+The E lane is wholly inside cs_egress, and its state is in flops. Every
+egress_obs is answered exactly ``E_LATENCY`` - 1 cycles after its issue,
+which is ``E_LATENCY`` cycles after its acceptance when cs_evq does not hold
+it. Each per-port state has a home stage and is read one stage ahead:
+
+=====  ==========================================================================
+Stage  Work
+=====  ==========================================================================
+-1     (acceptance) window read ahead, bypass of the stage-1 write
+0      mark, port mark written, window tests from the read alone
+1      window home, drain rate started (stages 1 to 6)
+6      estimate read ahead, bypass of the stage-8 write
+7      estimate home
+8      code home, response formed
+9      egress_rsp register
+=====  ==========================================================================
+
+cs_evq issues egress observations in acceptance order, at most one per cycle,
+and holds one for a cycle when its port equals the port of the observation
+issued in the cycle before. Two observations of one port therefore reach the
+lane at least two cycles apart, so each read ahead needs only the bypass of
+the next stage's write (:doc:`egress_lane`).
 
 Row layouts
 -----------
