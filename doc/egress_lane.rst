@@ -5,8 +5,9 @@ cs_egress is the whole E lane. For every egress_obs it forms the port's
 mark, folds the observation into the port's busy-period capacity estimator
 ("Congestion avoidance", sections 1 and 2), and answers with an egress_rsp
 exactly ``E_LATENCY`` - 1 = 9 cycles after issue, which is ``E_LATENCY`` = 10
-cycles after cs_evq accepted it. It takes one observation per cycle, on any
-mix of ports, with no stall.
+cycles after cs_evq accepted it when cs_evq did not hold it. It takes one
+observation per cycle with no stall, as long as no port comes in two
+consecutive cycles.
 
 The estimator keeps all its state in flops, one set per port. The window
 state has its home in stage 1, the estimate in stage 7 and the published code
