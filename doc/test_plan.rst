@@ -430,6 +430,41 @@ in the requirements.
        then one and three reopens: a flow eight seconds ahead of V sends at t.
      - Finding 22
      - Written
+   * - ``review_e_lane``
+     - Egress observations of one port 1, 2 and 3 cycles apart and of two
+       ports in every order, at full rate and with folds closing windows.
+       The test applies the E-lane issue rule of the specification to the
+       acceptances and checks the cycle of every egress_rsp and the count in
+       ``HOLD_E``. Four observations of one port back to back, one of
+       another port behind them and a send of each port's aggregate in every
+       cycle check the ``MARK_LAG`` rule for held observations. A reset
+       with held observations queued, then the same port at the first
+       credits, must start the count and the spacing afresh.
+     - The E-lane rule, ``MARK_LAG``, reset requirements
+     - Written, fails until cs_evq holds the E lane (listed in the known
+       issues)
+   * - ``review_hold_load``
+     - PARAM_LOADs that alternate between the default set and one with
+       ``ctrl_interval`` = 4 ms and ``w_min`` = 2^22 ns. Two sends and two
+       rx_pkt of one context, 2 ms and 2^21 ns apart, go 1 to 5 cycles after
+       the swap, and ``HOLD_S`` and ``HOLD_R`` must count the holds of the
+       set in force. Pairs exactly one spacing apart and one ns short follow.
+     - Issue hold, the PARAM_LOAD rule of :doc:`interface`
+     - Written
+   * - ``review_hold_top``
+     - Pairs of one NOP aggregate and one receiver context at t_ns =
+       2^64 - 1, one, two and three cycles apart, where the threshold of the
+       first saturates.
+     - Finding 28
+     - Written, fails (listed in the known issues)
+   * - ``review_distance``
+     - Two events of one aggregate at every issue distance from 1 to 26
+       cycles: sends that both step, feedback before and after a send, two
+       idle-credit sends, a send that does not step, a send of another
+       aggregate on the flow, two feedbacks, and rx_pkt that count, resize
+       and close windows. The row monitors check every write-back.
+     - Serial semantics at every forwarding distance
+     - Written
    * - ``rtt_fair``
      - The closed loop of two aggregates at 1 ms and 20 ms RTT through a 10 Mbit/s bottleneck
        for 30 simulated seconds, described below, against the floating-point loop model.

@@ -1,4 +1,11 @@
 // Tests by name
+
+// Tests of the design review
+`include "cs_test_review_e_lane.svh"
+`include "cs_test_review_hold_load.svh"
+`include "cs_test_review_hold_top.svh"
+`include "cs_test_review_distance.svh"
+
 function automatic cs_test cs_test_create(string name);
   cs_test_smoke_send smoke_send;
   cs_test_smoke_fb smoke_fb;
@@ -44,6 +51,10 @@ function automatic cs_test cs_test_create(string name);
   cs_test_param_load_live param_load_live;
   cs_test_rate_max rate_max;
   cs_test_quiesce_edge quiesce_edge;
+  cs_test_review_e_lane review_e_lane;
+  cs_test_review_hold_load review_hold_load;
+  cs_test_review_hold_top review_hold_top;
+  cs_test_review_distance review_distance;
   case (name)
     "smoke_send": begin
       smoke_send = new;
@@ -220,6 +231,22 @@ function automatic cs_test cs_test_create(string name);
     "quiesce_edge": begin
       quiesce_edge = new;
       return quiesce_edge;
+    end
+    "review_e_lane": begin
+      review_e_lane = new;
+      return review_e_lane;
+    end
+    "review_hold_load": begin
+      review_hold_load = new;
+      return review_hold_load;
+    end
+    "review_distance": begin
+      review_distance = new;
+      return review_distance;
+    end
+    "review_hold_top": begin
+      review_hold_top = new;
+      return review_hold_top;
     end
     default: return null;
   endcase

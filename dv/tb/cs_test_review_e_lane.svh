@@ -1,0 +1,196 @@
+// E-lane issue rule: same-port spacing, response cycles, HOLD_E, marks of held observations
+class cs_test_review_e_lane extends cs_test;
+
+  localparam logic [11:0] REG_HOLD_E = 12'h0B0;
+  localparam int unsigned CTX_A = 5;
+  localparam int unsigned CTX_B = 6;
+  localparam int unsigned FLOW_A = 5;
+  localparam int unsigned FLOW_B = 6;
+  localparam int unsigned PORT_A = 2;
+  localparam int unsigned PORT_B = 3;
+
+  // Issue rule of the specification, applied to the observations in acceptance order
+  bit have_last;
+  longint unsigned last_issue;
+  int unsigned last_port;
+  longint unsigned rsp_due[$];
+  int unsigned rsp_port[$];
+  longint unsigned accept_cycle[$];
+  longint unsigned held_cycles;
+  longint unsigned held_seen;
+  longint unsigned rsp_checked;
+  longint unsigned worst_wait;
+
+  // Stimulus state per port
+  logic [T_W-1:0] t;
+  int unsigned queued[NUM_PORT_MAX];
+  logic [DRAIN_W-1:0] drained[NUM_PORT_MAX];
+
+  virtual function bit small_cfg();
+    return 1;
+  endfunction
+
+  virtual function string name();
+    return "review_e_lane";
+  endfunction
+
+  function void clear_rule();
+    have_last = 0;
+    last_issue = 0;
+    last_port = 0;
+    rsp_due.delete();
+    rsp_port.delete();
+    accept_cycle.delete();
+    held_cycles = 0;
+  endfunction
+
+  // An observation accepted in cycle c issues in c + 1 at the earliest, after the one
+  // before it, and a cycle later again when that one has its port and issued in the
+  // cycle just before. The answer follows its issue by E_LATENCY - 1 cycles.
+  function void accepted(int unsigned port, longint unsigned cycle);
+    longint unsigned issue;
+    issue = cycle + 1;
+    if (have_last && issue <= last_issue) issue = last_issue + 1;
+    if (have_last && port == last_port && issue == last_issue + 1) begin
+      issue++;
+      held_cycles++;
+    end
+    if (issue - cycle - 1 > worst_wait) worst_wait = issue - cycle - 1;
+    have_last = 1;
+    last_issue = issue;
+    last_port = port;
+    rsp_due.push_back(issue + E_LATENCY - 1);
+    rsp_port.push_back(port);
+    accept_cycle.push_back(cycle);
+  endfunction
+
+  task watch();
+    forever begin
+      @(env.sampled);
+      if (env.in_reset) begin
+        clear_rule();
+        continue;
+      end
+      if (env.vif.egr_rsp_valid) begin
+        if (rsp_due.size() == 0)
+          tb_error($sformatf("egress_rsp of port %0d in cycle %0d with no observation due",
+                             env.vif.egr_rsp.port, env.cycle));
+        else begin
+          longint unsigned due = rsp_due.pop_front();
+          int unsigned port = rsp_port.pop_front();
+          longint unsigned at = accept_cycle.pop_front();
+          rsp_checked++;
+          if (due != env.cycle || port != env.vif.egr_rsp.port)
+            tb_error($sformatf({"egress_rsp of port %0d in cycle %0d, expected port %0d in cycle %0d",
+                                " (accepted in cycle %0d)"}, env.vif.egr_rsp.port, env.cycle, port,
+                               due, at));
+        end
+      end
+      if (rsp_due.size() > 0 && rsp_due[0] < env.cycle) begin
+        tb_error($sformatf("egress_rsp of port %0d due in cycle %0d missing", rsp_port[0], rsp_due[0]));
+        void'(rsp_due.pop_front());
+        void'(rsp_port.pop_front());
+        void'(accept_cycle.pop_front());
+      end
+      if (env.vif.egr_valid) accepted(env.vif.egr_obs.port, env.cycle);
+    end
+  endtask
+
+  // One observation of a port, the queue shrinking by 15 so that a fold closes a window
+  function void observe(int unsigned port, longint unsigned at = 0, int unsigned step_ns = 1_100_000);
+    t += 64'(step_ns);
+    if (queued[port] < 40) queued[port] = 1000;
+    else queued[port] -= 15;
+    drained[port] += DRAIN_W'($urandom_range(200_000, 20_000));
+    env.egress(port, queued[port], drained[port], $urandom_range(30), $urandom_range(255), t, at);
+  endfunction
+
+  task check_hold_count(string where);
+    logic [31:0] data;
+    env.read_ok(REG_HOLD_E, data);
+    if (64'(data) != held_cycles)
+      tb_error($sformatf("%s: HOLD_E reads %0d, the issue rule gives %0d held cycles", where, data,
+                         held_cycles));
+    held_seen = data;
+  endtask
+
+  virtual task body();
+    longint unsigned at;
+
+    clear_rule();
+    rsp_checked = 0;
+    worst_wait = 0;
+    t = T0;
+    foreach (queued[p]) queued[p] = 1000;
+    foreach (drained[p]) drained[p] = DRAIN_W'({$urandom, $urandom});
+    fork
+      watch();
+    join_none
+
+    open_ok(CTX_A, MODE_MBECN, PORT_A);
+    open_ok(CTX_B, MODE_MBECN, PORT_B);
+    join_ok(CTX_A, FLOW_A);
+    join_ok(CTX_B, FLOW_B);
+    check_hold_count("after reset");
+
+    // One port, observations 1, 2 and 3 cycles apart, each of them folding
+    for (int rep = 0; rep < 24; rep++) observe(PORT_A);
+    settle();
+    for (int spacing = 2; spacing <= 3; spacing++) begin
+      at = soon(6);
+      for (int rep = 0; rep < 24; rep++) observe(PORT_A, at + 64'(spacing * rep));
+      settle();
+    end
+
+    // Gaps below the fold spacing between folds, on the same port back to back
+    for (int rep = 0; rep < 48; rep++) observe(PORT_A, 0, (rep % 3 == 0) ? 1_100_000 : 50_000);
+    settle();
+    check_hold_count("one port");
+
+    // Two ports in every order the source gives, at full rate
+    for (int rep = 0; rep < 200; rep++) observe($urandom_range(1) ? PORT_A : PORT_B);
+    settle();
+    for (int rep = 0; rep < 100; rep++) observe((rep % 4 < 2) ? PORT_A : PORT_B);
+    settle();
+    check_hold_count("two ports");
+
+    // Marks of held observations: four of one port back to back, then one of the other
+    // port behind them, and a send of each port's aggregate in every cycle. A send sees
+    // the mark of every observation accepted two or more cycles before it.
+    for (int rep = 0; rep < 4; rep++) begin
+      at = soon(8);
+      for (int k = 0; k < 4; k++) begin
+        t += 64'd100;
+        env.egress(PORT_A, 4 * (20 + 10 * rep + k), drained[PORT_A], 0, 0, t, at + 64'(k));
+      end
+      t += 64'd100;
+      env.egress(PORT_B, 4 * (60 + rep), drained[PORT_B], 0, 0, t, at + 64'd4);
+      for (int k = 0; k < 16; k++) begin
+        t += 64'd10;
+        if ((k + rep) % 2 == 0) env.send(CTX_A, FLOW_A, 200, t, at + 64'(k));
+        else env.send(CTX_B, FLOW_B, 200, t, at + 64'(k));
+      end
+      settle();
+    end
+    check_hold_count("marks");
+
+    // Reset with held observations queued, then the same port at the first credits
+    for (int rep = 0; rep < 12; rep++) observe(PORT_A);
+    fork
+      env.reset(6);
+      begin
+        env.wait_cycles(3);
+        for (int rep = 0; rep < 6; rep++) observe(PORT_A);
+      end
+    join
+    clear_rule();
+    env.wait_init_done();
+    settle();
+    check_hold_count("after the second reset");
+
+    $display("review_e_lane: %0d egress_rsp cycles checked, %0d held cycles, longest wait %0d cycles",
+             rsp_checked, held_seen, worst_wait);
+    if (rsp_due.size() != 0) tb_error($sformatf("%0d egress_rsp never came", rsp_due.size()));
+  endtask
+
+endclass
