@@ -254,3 +254,21 @@ covers the row, or says that none does yet.
        home result, not from its register.
      - The pacer task of the forwarding proof (``make formal
        PROP=forwarding``), whose induction failed on this case before the fix.
+   * - 28
+     - Two sends of a NOP aggregate, or two rx_pkt of one context, both with
+       t_ns = 2^64 - 1, accepted two cycles apart. The threshold of the first,
+       t_ns plus the spacing saturated at 2^64 - 1, is reached by the second,
+       so the issue hold of the specification holds it for 2 cycles (S lane)
+       or 5 (R lane). The block holds it for none, and cs_evq's assertion that
+       the hold decided a cycle ahead equals the compare with the window
+       fails. One and three cycles apart the block holds for 0 and 1 cycles
+       (S) where the rule gives 3 and 1. The decision ahead is a difference,
+       ``t_ns - t_issue >= spacing``, which does not saturate, and the window
+       holds saturated thresholds.
+     - Low
+     - Open. The hold is not needed there, because no control step or resize
+       can follow within one spacing, so only ``HOLD_S``, ``HOLD_R`` and the
+       issue cycle differ from the rule. Both compares must follow one rule:
+       either the window also tests the difference and the specification
+       drops the saturation, or the decision ahead saturates as well.
+     - ``review_hold_top`` (fails on the merged RTL, listed as known).
