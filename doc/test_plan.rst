@@ -434,8 +434,8 @@ in the requirements.
      - Egress observations of one port 1, 2 and 3 cycles apart and of two
        ports in every order, at full rate and with folds closing windows.
        The test applies the E-lane issue rule of the specification to the
-       acceptances and checks the cycle of every egress_rsp and the count in
-       ``HOLD_E``. Four observations of one port back to back, one of
+       acceptances and checks the cycle of every egress_rsp, the count in
+       ``HOLD_E`` and the first-hop mark of every send. Four observations of one port back to back, one of
        another port behind them and a send of each port's aggregate in every
        cycle check the ``MARK_LAG`` rule for held observations. A reset
        with held observations queued, then the same port at the first
@@ -464,6 +464,13 @@ in the requirements.
        aggregate on the flow, two feedbacks, and rx_pkt that count, resize
        and close windows. The row monitors check every write-back.
      - Serial semantics at every forwarding distance
+     - Written
+   * - ``review_mark_load``
+     - PARAM_LOADs that alternate between ``fb_floor`` = 2^28 ns with
+       ``q_shift`` = 2 and 2^27 ns with 3. A send whose port mark is
+       1.5 * 2^27 ns old and an egress_obs of another port go 1 to 4 cycles
+       after the swap, and their marks must follow the new set.
+     - The PARAM_LOAD rule of :doc:`interface`, private parameter copies
      - Written
    * - ``rtt_fair``
      - The closed loop of two aggregates at 1 ms and 20 ms RTT through a 10 Mbit/s bottleneck

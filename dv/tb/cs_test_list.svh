@@ -5,6 +5,7 @@
 `include "cs_test_review_hold_load.svh"
 `include "cs_test_review_hold_top.svh"
 `include "cs_test_review_distance.svh"
+`include "cs_test_review_mark_load.svh"
 
 function automatic cs_test cs_test_create(string name);
   cs_test_smoke_send smoke_send;
@@ -55,6 +56,7 @@ function automatic cs_test cs_test_create(string name);
   cs_test_review_hold_load review_hold_load;
   cs_test_review_hold_top review_hold_top;
   cs_test_review_distance review_distance;
+  cs_test_review_mark_load review_mark_load;
   case (name)
     "smoke_send": begin
       smoke_send = new;
@@ -247,6 +249,10 @@ function automatic cs_test cs_test_create(string name);
     "review_hold_top": begin
       review_hold_top = new;
       return review_hold_top;
+    end
+    "review_mark_load": begin
+      review_mark_load = new;
+      return review_mark_load;
     end
     default: return null;
   endcase

@@ -21,6 +21,15 @@ class cs_test_review_e_lane extends cs_test;
   longint unsigned rsp_checked;
   longint unsigned worst_wait;
 
+  // Marks as the E lane publishes them, per port in issue order, and the marks the
+  // sends of the two aggregates must carry
+  longint unsigned mark_issue[NUM_PORT_MAX][$];
+  logic [ECN_W-1:0] mark_value[NUM_PORT_MAX][$];
+  logic [T_W-1:0] mark_t[NUM_PORT_MAX][$];
+  logic [ECN_W-1:0] send_mark[$];
+  longint unsigned send_cycle[$];
+  longint unsigned marks_checked;
+
   // Stimulus state per port
   logic [T_W-1:0] t;
   int unsigned queued[NUM_PORT_MAX];
@@ -42,13 +51,22 @@ class cs_test_review_e_lane extends cs_test;
     rsp_port.delete();
     accept_cycle.delete();
     held_cycles = 0;
+    foreach (mark_issue[p]) begin
+      mark_issue[p].delete();
+      mark_value[p].delete();
+      mark_t[p].delete();
+    end
+    send_mark.delete();
+    send_cycle.delete();
   endfunction
 
   // An observation accepted in cycle c issues in c + 1 at the earliest, after the one
   // before it, and a cycle later again when that one has its port and issued in the
   // cycle just before. The answer follows its issue by E_LATENCY - 1 cycles.
-  function void accepted(int unsigned port, longint unsigned cycle);
+  function void accepted(cs_egress_obs_t obs, longint unsigned cycle);
+    int unsigned port = obs.port;
     longint unsigned issue;
+    int unsigned mark;
     issue = cycle + 1;
     if (have_last && issue <= last_issue) issue = last_issue + 1;
     if (have_last && port == last_port && issue == last_issue + 1) begin
@@ -59,6 +77,10 @@ class cs_test_review_e_lane extends cs_test;
     have_last = 1;
     last_issue = issue;
     last_port = port;
+    mark = obs.queued >> CS_PARAM_DEFAULT.q_shift;
+    mark_issue[port].push_back(issue);
+    mark_value[port].push_back(ECN_W'(mark > 255 ? 255 : mark));
+    mark_t[port].push_back(obs.t_ns);
     rsp_due.push_back(issue + E_LATENCY - 1);
     rsp_port.push_back(port);
     accept_cycle.push_back(cycle);
@@ -92,9 +114,37 @@ class cs_test_review_e_lane extends cs_test;
         void'(rsp_port.pop_front());
         void'(accept_cycle.pop_front());
       end
-      if (env.vif.egr_valid) accepted(env.vif.egr_obs.port, env.cycle);
+      if (env.vif.send_rsp_valid) check_mark(env.vif.send_rsp);
+      if (env.vif.send_valid) send_accepted(env.vif.send_req, env.cycle);
+      if (env.vif.egr_valid) accepted(env.vif.egr_obs, env.cycle);
     end
   endtask
+
+  // A send accepted in cycle c carries the mark of the last observation of its port
+  // that issued in c - 1 or before, unless that one is more than fb_floor older
+  function void send_accepted(cs_send_req_t req, longint unsigned cycle);
+    int unsigned port = req.ctx == CTX_A ? PORT_A : PORT_B;
+    logic [ECN_W-1:0] mark = '0;
+    for (int i = mark_issue[port].size() - 1; i >= 0; i--)
+      if (mark_issue[port][i] <= cycle - 1) begin
+        if (req.t_ns <= mark_t[port][i] + 64'(CS_PARAM_DEFAULT.fb_floor)) mark = mark_value[port][i];
+        break;
+      end
+    send_mark.push_back(mark);
+    send_cycle.push_back(cycle);
+  endfunction
+
+  function void check_mark(cs_send_rsp_t rsp);
+    logic [ECN_W-1:0] mark;
+    longint unsigned cycle;
+    if (send_mark.size() == 0) return;
+    mark = send_mark.pop_front();
+    cycle = send_cycle.pop_front();
+    marks_checked++;
+    if (rsp.first_hop_mark != mark)
+      tb_error($sformatf("send of ctx %0d accepted in cycle %0d carries mark %0d, the issued marks give %0d",
+                         rsp.ctx, cycle, rsp.first_hop_mark, mark));
+  endfunction
 
   // One observation of a port, the queue shrinking by 15 so that a fold closes a window
   function void observe(int unsigned port, longint unsigned at = 0, int unsigned step_ns = 1_100_000);
@@ -120,6 +170,7 @@ class cs_test_review_e_lane extends cs_test;
     clear_rule();
     rsp_checked = 0;
     worst_wait = 0;
+    marks_checked = 0;
     t = T0;
     foreach (queued[p]) queued[p] = 1000;
     foreach (drained[p]) drained[p] = DRAIN_W'({$urandom, $urandom});
@@ -155,8 +206,7 @@ class cs_test_review_e_lane extends cs_test;
     check_hold_count("two ports");
 
     // Marks of held observations: four of one port back to back, then one of the other
-    // port behind them, and a send of each port's aggregate in every cycle. A send sees
-    // the mark of every observation accepted two or more cycles before it.
+    // port behind them, and a send of either port's aggregate in every cycle
     for (int rep = 0; rep < 4; rep++) begin
       at = soon(8);
       for (int k = 0; k < 4; k++) begin
@@ -164,7 +214,7 @@ class cs_test_review_e_lane extends cs_test;
         env.egress(PORT_A, 4 * (20 + 10 * rep + k), drained[PORT_A], 0, 0, t, at + 64'(k));
       end
       t += 64'd100;
-      env.egress(PORT_B, 4 * (60 + rep), drained[PORT_B], 0, 0, t, at + 64'd4);
+      env.egress(PORT_B, 4 * (60 + rep), drained[PORT_B], 0, 0, t, at + 64'd5);
       for (int k = 0; k < 16; k++) begin
         t += 64'd10;
         if ((k + rep) % 2 == 0) env.send(CTX_A, FLOW_A, 200, t, at + 64'(k));
@@ -188,8 +238,9 @@ class cs_test_review_e_lane extends cs_test;
     settle();
     check_hold_count("after the second reset");
 
-    $display("review_e_lane: %0d egress_rsp cycles checked, %0d held cycles, longest wait %0d cycles",
-             rsp_checked, held_seen, worst_wait);
+    $display("review_e_lane: %0d egress_rsp cycles checked, %0d held cycles, longest wait %0d cycles, %0d marks checked",
+             rsp_checked, held_seen, worst_wait, marks_checked);
+    if (marks_checked < 64) tb_error($sformatf("only %0d marks checked", marks_checked));
     if (rsp_due.size() != 0) tb_error($sformatf("%0d egress_rsp never came", rsp_due.size()));
   endtask
 
