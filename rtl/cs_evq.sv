@@ -1,9 +1,10 @@
-// Input queues and lane issue. Each of the four input channels has a credit
-// queue and checks its events as they arrive. S and R lane operations issue
-// in acceptance order from an order FIFO of stream tags, with command and
-// scrub slots and the same-context hold, and the E lane takes every
-// egress_obs in the cycle after it arrives. A parameter load quiesces the
-// inputs by holding credits back until the lanes have drained.
+// Input queues and lane issue. Each of the four input channels registers its
+// transfers, checks them in the next cycle and keeps a credit queue behind
+// that. S and R lane operations issue in acceptance order from an order FIFO
+// of stream tags, with command and scrub slots and the same-context hold, and
+// the E lane issues egress_obs in order with a one-cycle same-port hold. A
+// parameter load quiesces the inputs by holding credits back until the lanes
+// have drained.
 module cs_evq
   import cs_pkg::*;
 #(
@@ -57,6 +58,7 @@ module cs_evq
     output cs_err_t        [             3:0]            err_o,
     output logic                                         hold_s_o,
     output logic                                         hold_r_o,
+    output logic                                         hold_e_o,
     output logic                                         scrub_starved_s_o,
     output logic                                         scrub_starved_r_o
 );
@@ -92,18 +94,30 @@ module cs_evq
   } send_entry_t;
 
   // ---------------------------------------------------------------------------
-  // Acceptance checks
+  // Arrivals and their checks
   // ---------------------------------------------------------------------------
 
-  send_entry_t  send_entry;
+  // Every transfer is registered as it arrives and checked in the next cycle.
+  // An event that passes can issue in that same cycle straight from its
+  // arrival register when nothing is queued ahead of it, so the checks cost
+  // no latency. Otherwise it is written into its queue.
+  send_req_t    send_arrival;
+  fb_in_t       fb_arrival;
+  rx_pkt_t      rx_arrival;
+  egress_obs_t  egr_arrival;
+  logic         send_arrived;
+  logic         fb_arrived;
+  logic         rx_arrived;
+  logic         egr_arrived;
   cs_mark_vec_t send_marks;
   cs_status_e   send_status;
-  logic         fb_push;
-  logic         rx_push;
-  logic         egr_push;
   logic         fb_discard;
   logic         rx_discard;
   logic         egr_discard;
+  logic         fb_checked;
+  logic         rx_checked;
+  logic         egr_checked;
+  send_entry_t  send_entry;
 
   cs_evq_accept #(
       .CFG         (CFG),
@@ -125,21 +139,40 @@ module cs_evq
       .egr_obs_i    (egr_obs_i),
       .port_mark_i  (port_mark_i),
       .port_mark_t_i(port_mark_t_i),
+      .send_valid_o (send_arrived),
+      .send_req_o   (send_arrival),
       .send_marks_o (send_marks),
       .send_status_o(send_status),
+      .fb_valid_o   (fb_arrived),
+      .fb_in_o      (fb_arrival),
       .fb_discard_o (fb_discard),
+      .rx_valid_o   (rx_arrived),
+      .rx_pkt_o     (rx_arrival),
       .rx_discard_o (rx_discard),
+      .egr_valid_o  (egr_arrived),
+      .egr_obs_o    (egr_arrival),
       .egr_discard_o(egr_discard),
       .err_valid_o  (err_valid_o),
       .err_o        (err_o)
   );
 
-  assign send_entry.req = send_req_i;
+  assign send_entry.req = send_arrival;
   assign send_entry.marks = send_marks;
   assign send_entry.status = send_status;
-  assign fb_push = fb_valid_i && !fb_discard;
-  assign rx_push = rx_valid_i && !rx_discard;
-  assign egr_push = egr_valid_i && !egr_discard;
+  assign fb_checked = fb_arrived && !fb_discard;
+  assign rx_checked = rx_arrived && !rx_discard;
+  assign egr_checked = egr_arrived && !egr_discard;
+
+  // Hold spacings. The set changes only while the lanes are drained, and the
+  // first event after a swap is checked two cycles later, so a copy loaded
+  // every cycle is always the set in force.
+  logic [T_W-1:0] s_spacing_q;
+  logic [T_W-1:0] r_spacing_q;
+
+  always_ff @(posedge clk_i) begin
+    s_spacing_q <= T_W'(params_i.ctrl_interval);
+    r_spacing_q <= T_W'(params_i.w_min);
+  end
 
   // ---------------------------------------------------------------------------
   // Queues
@@ -161,10 +194,23 @@ module cs_evq
   logic        [COUNT_W-1:0] fb_count;
   logic        [COUNT_W-1:0] rx_count;
   logic        [COUNT_W-1:0] egr_count;
+  logic                      send_push;
+  logic                      fb_push;
+  logic                      rx_push;
+  logic                      egr_push;
   logic                      send_pop;
   logic                      fb_pop;
   logic                      rx_pop;
   logic                      egr_pop;
+  logic                      send_direct;
+  logic                      fb_direct;
+  logic                      rx_direct;
+  logic                      egr_direct;
+
+  assign send_push = send_arrived && !send_direct;
+  assign fb_push   = fb_checked && !fb_direct;
+  assign rx_push   = rx_checked && !rx_direct;
+  assign egr_push  = egr_checked && !egr_direct;
 
   cs_credit_fifo #(
       .T    (send_entry_t),
@@ -172,7 +218,7 @@ module cs_evq
   ) u_send_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (send_valid_i),
+      .push_i (send_push),
       .data_i (send_entry),
       .full_o (send_full),
       .pop_i  (send_pop),
@@ -188,7 +234,7 @@ module cs_evq
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (fb_push),
-      .data_i (fb_in_i),
+      .data_i (fb_arrival),
       .full_o (fb_full),
       .pop_i  (fb_pop),
       .data_o (fb_head),
@@ -203,7 +249,7 @@ module cs_evq
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (rx_push),
-      .data_i (rx_pkt_i),
+      .data_i (rx_arrival),
       .full_o (rx_full),
       .pop_i  (rx_pop),
       .data_o (rx_head),
@@ -218,7 +264,7 @@ module cs_evq
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (egr_push),
-      .data_i (egr_obs_i),
+      .data_i (egr_arrival),
       .full_o (egr_full),
       .pop_i  (egr_pop),
       .data_o (egr_head),
@@ -230,6 +276,8 @@ module cs_evq
   // Credits
   // ---------------------------------------------------------------------------
 
+  // An entry is held from acceptance, first in its arrival register, and
+  // freed when it issues or is discarded in its check cycle.
   cs_evq_credit #(
       .DEPTH(DEPTH)
   ) u_send_credit (
@@ -237,9 +285,9 @@ module cs_evq
       .rst_ni     (rst_ni),
       .init_done_i(init_done_i),
       .hold_i     (quiesce_req_i),
-      .freed_i    ({1'b0, send_pop}),
+      .freed_i    ({1'b0, send_pop || send_direct}),
       .valid_i    (send_valid_i),
-      .stored_i   (send_count),
+      .stored_i   (send_count + COUNT_W'(send_arrived)),
       .credit_o   (send_credit_o)
   );
 
@@ -250,9 +298,9 @@ module cs_evq
       .rst_ni     (rst_ni),
       .init_done_i(init_done_i),
       .hold_i     (quiesce_req_i),
-      .freed_i    (2'(fb_pop) + 2'(fb_discard)),
+      .freed_i    (2'(fb_pop || fb_direct) + 2'(fb_discard)),
       .valid_i    (fb_valid_i),
-      .stored_i   (fb_count),
+      .stored_i   (fb_count + COUNT_W'(fb_arrived)),
       .credit_o   (fb_credit_o)
   );
 
@@ -263,9 +311,9 @@ module cs_evq
       .rst_ni     (rst_ni),
       .init_done_i(init_done_i),
       .hold_i     (quiesce_req_i),
-      .freed_i    (2'(rx_pop) + 2'(rx_discard)),
+      .freed_i    (2'(rx_pop || rx_direct) + 2'(rx_discard)),
       .valid_i    (rx_valid_i),
-      .stored_i   (rx_count),
+      .stored_i   (rx_count + COUNT_W'(rx_arrived)),
       .credit_o   (rx_credit_o)
   );
 
@@ -276,9 +324,9 @@ module cs_evq
       .rst_ni     (rst_ni),
       .init_done_i(init_done_i),
       .hold_i     (quiesce_req_i),
-      .freed_i    (2'(egr_pop) + 2'(egr_discard)),
+      .freed_i    (2'(egr_pop || egr_direct) + 2'(egr_discard)),
       .valid_i    (egr_valid_i),
-      .stored_i   (egr_count),
+      .stored_i   (egr_count + COUNT_W'(egr_arrived)),
       .credit_o   (egr_credit_o)
   );
 
@@ -289,14 +337,17 @@ module cs_evq
   logic cmd_busy_q;
   logic cmd_s_pending_q;
   logic cmd_r_pending_q;
+  logic cmd_s_join_q;
+  logic cmd_r_join_q;
   logic cmd_enter;
   logic s_cmd_issue;
   logic r_cmd_issue;
   logic cmd_s_left;
   logic cmd_r_left;
 
-  // A command joins the order in the cycle it is first presented, behind
-  // every event accepted in that cycle.
+  // A command is taken in the cycle it is first presented. Its records join
+  // the order in the next cycle, behind the events accepted with it, which
+  // are checked then.
   assign cmd_enter = cmd_valid_i && !cmd_busy_q && init_done_i;
   assign cmd_s_left = cmd_s_pending_q && !s_cmd_issue;
   assign cmd_r_left = cmd_r_pending_q && !r_cmd_issue;
@@ -308,14 +359,20 @@ module cs_evq
       cmd_busy_q      <= 1'b0;
       cmd_s_pending_q <= 1'b0;
       cmd_r_pending_q <= 1'b0;
-    end else if (cmd_enter) begin
-      cmd_busy_q      <= cmd_s_en_i || cmd_r_en_i;
-      cmd_s_pending_q <= cmd_s_en_i;
-      cmd_r_pending_q <= cmd_r_en_i;
+      cmd_s_join_q    <= 1'b0;
+      cmd_r_join_q    <= 1'b0;
     end else begin
-      cmd_busy_q      <= cmd_busy_q && !cmd_accept_o;
-      cmd_s_pending_q <= cmd_s_left;
-      cmd_r_pending_q <= cmd_r_left;
+      cmd_s_join_q <= cmd_enter && cmd_s_en_i;
+      cmd_r_join_q <= cmd_enter && cmd_r_en_i;
+      if (cmd_enter) begin
+        cmd_busy_q      <= cmd_s_en_i || cmd_r_en_i;
+        cmd_s_pending_q <= cmd_s_en_i;
+        cmd_r_pending_q <= cmd_r_en_i;
+      end else begin
+        cmd_busy_q      <= cmd_busy_q && !cmd_accept_o;
+        cmd_s_pending_q <= cmd_s_left;
+        cmd_r_pending_q <= cmd_r_left;
+      end
     end
   end
 
@@ -323,29 +380,33 @@ module cs_evq
   // S lane
   // ---------------------------------------------------------------------------
 
-  logic                                            scrub_enable;
-  s_tag_e                                          s_push_tag    [3];
-  s_tag_e                                          s_tag;
-  logic                                            s_order_empty;
-  logic   [$clog2(S_ORDER_DEPTH+1)-1:0]            s_order_count;
-  logic                                            s_take;
-  logic                                            s_scrub;
-  logic                                            s_hold;
-  logic                                            s_timed;
-  logic   [                  CTX_W-1:0]            s_ctx;
-  logic   [                    T_W-1:0]            s_t;
-  logic   [                    T_W-1:0]            s_newest_t_q;
-  logic   [                GUARD_W-1:0]            s_guard_q;
-  logic                                            s_starved;
-  logic   [                        1:0]            s_head_write;
-  logic   [                        1:0]            s_head_push;
-  logic   [                        1:0]            s_head_pop;
-  logic   [                        1:0]            s_head_timed;
-  logic   [                        1:0]            s_push_timed;
-  logic   [                        1:0][CTX_W-1:0] s_push_ctx;
-  logic   [                        1:0][  T_W-1:0] s_push_t;
-  logic   [                        1:0][CTX_W-1:0] s_head_ctx;
-  logic   [                        1:0][  T_W-1:0] s_head_t;
+  logic                                                 scrub_enable;
+  s_tag_e                                               s_push_tag    [3];
+  s_tag_e                                               s_tag;
+  logic                                                 s_head_valid;
+  logic                                                 s_order_empty;
+  logic        [$clog2(S_ORDER_DEPTH+1)-1:0]            s_order_count;
+  logic                                                 s_arrival;
+  logic                                                 s_event;
+  logic                                                 s_take;
+  logic                                                 s_scrub;
+  logic                                                 s_hold;
+  logic                                                 s_timed;
+  logic                                                 fb_issue;
+  logic                                                 send_issue;
+  logic        [                  CTX_W-1:0]            s_ctx;
+  logic        [                    T_W-1:0]            s_t;
+  logic        [                    T_W-1:0]            s_newest_t_q;
+  logic        [                GUARD_W-1:0]            s_guard_q;
+  logic                                                 s_starved;
+  logic        [                        1:0][CTX_W-1:0] s_head_ctx;
+  logic        [                        1:0][  T_W-1:0] s_head_t;
+  // Every fb_in is timed, and only part of each head goes into a record.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [                        1:0]            s_head_timed;
+  fb_in_t                                               fb_next;
+  send_entry_t                                          send_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign scrub_enable  = init_done_i && !quiesce_req_i;
 
@@ -358,77 +419,65 @@ module cs_evq
       .PUSHES(3),
       .DEPTH (S_ORDER_DEPTH)
   ) u_s_order (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i ({cmd_enter && cmd_s_en_i, send_valid_i, fb_push}),
-      .tag_i  (s_push_tag),
-      .pop_i  (s_take),
-      .head_o (s_tag),
-      .empty_o(s_order_empty),
-      .count_o(s_order_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      ({cmd_s_join_q, send_arrived, fb_checked}),
+      .tag_i       (s_push_tag),
+      .pop_i       (s_take),
+      .head_o      (s_tag),
+      .head_valid_o(s_head_valid),
+      .empty_o     (s_order_empty),
+      .count_o     (s_order_count)
   );
+
+  // With an empty order FIFO the candidate is this cycle's first arrival.
+  assign s_arrival = s_order_empty;
+  assign s_event   = s_head_valid && (s_tag != TAG_S_CMD);
 
   // The hold keeps its own copy of the queued fb_in (queue 0) and send_req
   // (queue 1) times, and the lane takes the candidate's ctx and t_ns from it.
-  assign s_head_write = {send_valid_i, fb_valid_i};
-  assign s_head_push  = {send_valid_i, fb_push};
-  assign s_head_pop   = {send_pop, fb_pop};
-  assign s_push_ctx   = {send_req_i.ctx, fb_in_i.ctx};
-  assign s_push_t     = {send_req_i.t_ns, fb_in_i.t_ns};
-  assign s_push_timed = {send_status == ST_OK, 1'b1};
-
   cs_evq_hold #(
-      .WINDOW   (I_S),
-      .SPACING_W($bits(params_i.ctrl_interval)),
-      .QUEUES   (2),
-      .DEPTH    (DEPTH)
+      .WINDOW(I_S),
+      .QUEUES(2),
+      .DEPTH (DEPTH)
   ) u_s_hold (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .write_i          (s_head_write),
-      .push_i           (s_head_push),
-      .push_ctx_i       (s_push_ctx),
-      .push_t_i         (s_push_t),
-      .push_timed_i     (s_push_timed),
-      .pop_i            (s_head_pop),
-      .spacing_i        (params_i.ctrl_interval),
-      .candidate_i      (!s_order_empty && (s_tag != TAG_S_CMD)),
-      .candidate_queue_i(s_tag == TAG_SEND),
-      .head_ctx_o       (s_head_ctx),
-      .head_t_o         (s_head_t),
-      .head_timed_o     (s_head_timed),
-      .hold_o           (s_hold)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .arrive_i           ({send_arrived, fb_checked}),
+      .arrive_ctx_i       ({send_arrival.ctx, fb_arrival.ctx}),
+      .arrive_t_i         ({send_arrival.t_ns, fb_arrival.t_ns}),
+      .arrive_timed_i     ({send_status == ST_OK, 1'b1}),
+      .direct_i           ({send_direct, fb_direct}),
+      .pop_i              ({send_pop, fb_pop}),
+      .spacing_i          (s_spacing_q),
+      .candidate_i        (s_event),
+      .candidate_queue_i  (s_tag == TAG_SEND),
+      .candidate_arrival_i(s_arrival),
+      .head_ctx_o         (s_head_ctx),
+      .head_t_o           (s_head_t),
+      .head_timed_o       (s_head_timed),
+      .candidate_ctx_o    (s_ctx),
+      .candidate_t_o      (s_t),
+      .candidate_timed_o  (s_timed),
+      .hold_o             (s_hold)
   );
-
-  // Candidate at the head of the order
-  always_comb begin
-    s_timed = 1'b0;
-    s_ctx   = '0;
-    s_t     = '0;
-    case (s_tag)
-      TAG_FB: begin
-        s_timed = s_head_timed[0];
-        s_ctx   = s_head_ctx[0];
-        s_t     = s_head_t[0];
-      end
-      TAG_SEND: begin
-        s_timed = s_head_timed[1];
-        s_ctx   = s_head_ctx[1];
-        s_t     = s_head_t[1];
-      end
-      default: ;
-    endcase
-  end
 
   // Scrub only in cycles the lane cannot use otherwise (nothing queued or a
   // held head), because a forced slot would cost a source with no credit
   // slack one transfer. The guard only reports a starved lane.
   assign s_starved = s_guard_q >= GUARD_LIMIT;
-  assign s_take = !s_order_empty && !s_hold;
-  assign s_scrub = scrub_enable && (s_order_empty || s_hold);
+  assign s_take = s_head_valid && !s_hold;
+  assign s_scrub = scrub_enable && (!s_head_valid || s_hold);
   assign s_cmd_issue = s_take && (s_tag == TAG_S_CMD);
-  assign fb_pop = s_take && (s_tag == TAG_FB);
-  assign send_pop = s_take && (s_tag == TAG_SEND);
+  assign fb_issue = s_take && (s_tag == TAG_FB);
+  assign send_issue = s_take && (s_tag == TAG_SEND);
+  assign fb_direct = fb_issue && s_arrival;
+  assign fb_pop = fb_issue && !s_arrival;
+  assign send_direct = send_issue && s_arrival;
+  assign send_pop = send_issue && !s_arrival;
+
+  assign fb_next = s_arrival ? fb_arrival : fb_head;
+  assign send_next = s_arrival ? send_entry : send_head;
 
   always_comb begin
     s_issue_o = '0;
@@ -441,18 +490,18 @@ module cs_evq
         TAG_FB: begin
           s_issue_o.op   = SOP_FB;
           s_issue_o.ctx  = s_ctx;
-          s_issue_o.ece  = fb_head.ece;
-          s_issue_o.cap8 = fb_head.cap8;
+          s_issue_o.ece  = fb_next.ece;
+          s_issue_o.cap8 = fb_next.cap8;
           s_issue_o.t_ns = s_t;
         end
         TAG_SEND: begin
           s_issue_o.op          = s_timed ? SOP_SEND : SOP_SKIP;
-          s_issue_o.skip_status = send_head.status;
+          s_issue_o.skip_status = send_next.status;
           s_issue_o.ctx         = s_ctx;
-          s_issue_o.flow        = send_head.req.flow;
-          s_issue_o.bytes       = send_head.req.bytes;
+          s_issue_o.flow        = send_next.req.flow;
+          s_issue_o.bytes       = send_next.req.bytes;
           s_issue_o.t_ns        = s_t;
-          s_issue_o.marks       = send_head.marks;
+          s_issue_o.marks       = send_next.marks;
         end
         default: begin
           s_issue_o = cmd_s_i;
@@ -472,7 +521,7 @@ module cs_evq
       s_newest_t_q <= '0;
       s_guard_q    <= '0;
     end else begin
-      if (s_take && (s_tag != TAG_S_CMD) && (s_t > s_newest_t_q)) begin
+      if (s_take && (s_tag != TAG_S_CMD) && cs_t_less(s_newest_t_q, s_t)) begin
         s_newest_t_q <= s_t;
       end
       if (s_scrub) begin
@@ -487,21 +536,31 @@ module cs_evq
   // R lane
   // ---------------------------------------------------------------------------
 
-  r_tag_e                               r_push_tag    [2];
-  r_tag_e                               r_tag;
-  logic                                 r_order_empty;
-  logic   [$clog2(R_ORDER_DEPTH+1)-1:0] r_order_count;
-  logic                                 r_take;
-  logic                                 r_scrub;
-  logic                                 r_hold;
-  logic                                 r_timed;
-  logic   [                GUARD_W-1:0] r_guard_q;
-  logic                                 r_starved;
-  logic   [                  CTX_W-1:0] r_ctx;
-  logic   [                    T_W-1:0] r_t;
+  r_tag_e                                r_push_tag        [2];
+  r_tag_e                                r_tag;
+  logic                                  r_head_valid;
+  logic                                  r_order_empty;
+  logic    [$clog2(R_ORDER_DEPTH+1)-1:0] r_order_count;
+  logic                                  r_arrival;
+  logic                                  r_take;
+  logic                                  r_scrub;
+  logic                                  r_hold;
+  logic                                  r_timed;
+  logic                                  rx_issue;
+  logic    [                GUARD_W-1:0] r_guard_q;
+  logic                                  r_starved;
+  logic    [                  CTX_W-1:0] r_ctx;
+  logic    [                    T_W-1:0] r_t;
+  logic    [                  CTX_W-1:0] r_head_ctx;
+  logic    [                    T_W-1:0] r_head_t;
+  // Only part of the head goes into the record.
+  /* verilator lint_off UNUSEDSIGNAL */
+  rx_pkt_t                               rx_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Every rx_pkt is timed.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                 r_head_timed;
+  logic                                  r_head_timed;
+  logic                                  r_candidate_timed;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign r_push_tag[0] = TAG_RX;
@@ -512,46 +571,54 @@ module cs_evq
       .PUSHES(2),
       .DEPTH (R_ORDER_DEPTH)
   ) u_r_order (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i ({cmd_enter && cmd_r_en_i, rx_push}),
-      .tag_i  (r_push_tag),
-      .pop_i  (r_take),
-      .head_o (r_tag),
-      .empty_o(r_order_empty),
-      .count_o(r_order_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      ({cmd_r_join_q, rx_checked}),
+      .tag_i       (r_push_tag),
+      .pop_i       (r_take),
+      .head_o      (r_tag),
+      .head_valid_o(r_head_valid),
+      .empty_o     (r_order_empty),
+      .count_o     (r_order_count)
   );
 
-  assign r_timed = (r_tag == TAG_RX);
+  assign r_arrival = r_order_empty;
+  assign r_timed   = (r_tag == TAG_RX);
 
   cs_evq_hold #(
-      .WINDOW   (I_R),
-      .SPACING_W(WIN_W),
-      .QUEUES   (1),
-      .DEPTH    (DEPTH)
+      .WINDOW(I_R),
+      .QUEUES(1),
+      .DEPTH (DEPTH)
   ) u_r_hold (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .write_i          (rx_valid_i),
-      .push_i           (rx_push),
-      .push_ctx_i       (rx_pkt_i.ctx),
-      .push_t_i         (rx_pkt_i.t_ns),
-      .push_timed_i     (1'b1),
-      .pop_i            (rx_pop),
-      .spacing_i        (params_i.w_min),
-      .candidate_i      (!r_order_empty && r_timed),
-      .candidate_queue_i(1'b0),
-      .head_ctx_o       (r_ctx),
-      .head_t_o         (r_t),
-      .head_timed_o     (r_head_timed),
-      .hold_o           (r_hold)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .arrive_i           (rx_checked),
+      .arrive_ctx_i       (rx_arrival.ctx),
+      .arrive_t_i         (rx_arrival.t_ns),
+      .arrive_timed_i     (1'b1),
+      .direct_i           (rx_direct),
+      .pop_i              (rx_pop),
+      .spacing_i          (r_spacing_q),
+      .candidate_i        (r_head_valid && r_timed),
+      .candidate_queue_i  (1'b0),
+      .candidate_arrival_i(r_arrival),
+      .head_ctx_o         (r_head_ctx),
+      .head_t_o           (r_head_t),
+      .head_timed_o       (r_head_timed),
+      .candidate_ctx_o    (r_ctx),
+      .candidate_t_o      (r_t),
+      .candidate_timed_o  (r_candidate_timed),
+      .hold_o             (r_hold)
   );
 
   assign r_starved = r_guard_q >= GUARD_LIMIT;
-  assign r_take = !r_order_empty && !r_hold;
-  assign r_scrub = scrub_enable && (r_order_empty || r_hold);
-  assign r_cmd_issue = r_take && (r_tag == TAG_R_CMD);
-  assign rx_pop = r_take && r_timed;
+  assign r_take = r_head_valid && !r_hold;
+  assign r_scrub = scrub_enable && (!r_head_valid || r_hold);
+  assign r_cmd_issue = r_take && !r_timed;
+  assign rx_issue = r_take && r_timed;
+  assign rx_direct = rx_issue && r_arrival;
+  assign rx_pop = rx_issue && !r_arrival;
+  assign rx_next = r_arrival ? rx_arrival : rx_head;
 
   always_comb begin
     r_issue_o = '0;
@@ -561,9 +628,9 @@ module cs_evq
     end else if (r_timed) begin
       r_issue_o.op    = ROP_PKT;
       r_issue_o.ctx   = r_ctx;
-      r_issue_o.ecn   = rx_head.ecn;
-      r_issue_o.cap8  = rx_head.cap8;
-      r_issue_o.bytes = rx_head.bytes;
+      r_issue_o.ecn   = rx_next.ecn;
+      r_issue_o.cap8  = rx_next.cap8;
+      r_issue_o.bytes = rx_next.bytes;
       r_issue_o.t_ns  = r_t;
     end else begin
       r_issue_o = cmd_r_i;
@@ -590,34 +657,77 @@ module cs_evq
   // E lane
   // ---------------------------------------------------------------------------
 
-  // The queue never holds more than the entry accepted in the last cycle, so
-  // the lane takes the observation from a register of its own and the queue
-  // only counts it. This keeps the read mux off the estimator's first stage.
-  egress_obs_t e_obs_q;
+  // Observations issue in acceptance order, one per cycle, and one whose port
+  // issued in the previous cycle waits a cycle. cs_egress then has two cycles
+  // for the read, update and write of a port's window.
+  logic                                  e_candidate;
+  logic                                  e_arrival;
+  egress_obs_t                           e_candidate_obs;
+  logic                                  e_hold;
+  logic                                  e_take;
+  logic                                  e_issued_q;
+  logic        [ PORT_W-1:0]             e_port_q;
+  logic        [COUNT_W-1:0]             e_remaining;
+  logic        [  DEPTH-1:0][PORT_W-1:0] e_queued_port_q;
+  logic        [ PORT_W-1:0]             e_staying_port;
 
-  always_ff @(posedge clk_i) begin
-    if (egr_push) begin
-      e_obs_q <= egr_obs_i;
+  assign e_arrival = egr_empty;
+  assign e_candidate = !egr_empty || egr_checked;
+  assign e_candidate_obs = e_arrival ? egr_arrival : egr_head;
+  assign e_hold = e_candidate && e_issued_q && (e_candidate_obs.port == e_port_q);
+  assign e_take = e_candidate && !e_hold;
+  assign egr_pop = e_take && !e_arrival;
+  assign egr_direct = e_take && e_arrival;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e_issued_q <= 1'b0;
+      e_port_q   <= '0;
+    end else begin
+      e_issued_q <= e_take;
+      e_port_q   <= e_candidate_obs.port;
     end
   end
 
-  assign egr_pop   = !egr_empty;
-  assign e_valid_o = !egr_empty;
-
-  // The observation accepted now issues in the next cycle, so its port goes
-  // to the lane ahead, where it reads the port's window in this cycle.
-  assign e_next_valid_o = egr_push;
-  assign e_next_port_o  = egr_obs_i.port;
+  assign e_valid_o = e_take;
+  assign hold_e_o  = e_hold;
 
   always_comb begin
     e_obs_o               = '0;
-    e_obs_o.port          = e_obs_q.port;
-    e_obs_o.queued        = e_obs_q.queued;
-    e_obs_o.drained_bytes = e_obs_q.drained_bytes;
-    e_obs_o.pkt_ecn       = e_obs_q.pkt_ecn;
-    e_obs_o.pkt_cap8      = e_obs_q.pkt_cap8;
-    e_obs_o.t_ns          = e_obs_q.t_ns;
+    e_obs_o.port          = e_candidate_obs.port;
+    e_obs_o.queued        = e_candidate_obs.queued;
+    e_obs_o.drained_bytes = e_candidate_obs.drained_bytes;
+    e_obs_o.pkt_ecn       = e_candidate_obs.pkt_ecn;
+    e_obs_o.pkt_cap8      = e_candidate_obs.pkt_cap8;
+    e_obs_o.t_ns          = e_candidate_obs.t_ns;
   end
+
+  // The port of next cycle's candidate goes to the lane ahead, where it reads
+  // the port's window in this cycle. The candidate is the queue head after
+  // this cycle's pop, else this cycle's arrival if it waits, else the
+  // transfer on the port now, whose port field is used before its checks.
+  // A read for a candidate that is held or discarded is simply not used.
+  assign e_remaining = egr_count - COUNT_W'(egr_pop);
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < DEPTH; k++) begin
+      if (egr_push && e_remaining == COUNT_W'(k)) begin
+        e_queued_port_q[k] <= egr_arrival.port;
+      end else if (egr_pop && k + 1 < DEPTH) begin
+        e_queued_port_q[k] <= e_queued_port_q[k+1];
+      end
+    end
+  end
+
+  if (DEPTH > 1) begin : g_staying_port
+    assign e_staying_port = egr_pop ? e_queued_port_q[1] : e_queued_port_q[0];
+  end else begin : g_staying_port_single
+    assign e_staying_port = e_queued_port_q[0];
+  end
+
+  assign e_next_valid_o = (e_remaining != '0) || egr_push || egr_valid_i;
+  assign e_next_port_o = (e_remaining != '0) ? e_staying_port
+      : egr_push ? egr_arrival.port : egr_obs_i.port;
 
   // ---------------------------------------------------------------------------
   // Quiesce
@@ -654,8 +764,9 @@ module cs_evq
     end
   end
 
-  assign queues_empty = send_empty && fb_empty && rx_empty && egr_empty && s_order_empty
-      && r_order_empty && !cmd_busy_q;
+  assign queues_empty = !send_arrived && !fb_arrived && !rx_arrived && !egr_arrived
+      && send_empty && fb_empty && rx_empty && egr_empty && s_order_empty && r_order_empty
+      && !cmd_busy_q;
   assign lanes_drained = (s_idle_q == IDLE_W'(S_DRAIN)) && (r_idle_q == IDLE_W'(R_DRAIN))
       && (e_idle_q == IDLE_W'(E_DRAIN));
 
@@ -687,7 +798,7 @@ module cs_evq
   else $error("control input unknown");
 
   no_push_when_full_a :
-  assert property (!(send_valid_i && send_full) && !(fb_push && fb_full) && !(rx_push && rx_full)
+  assert property (!(send_push && send_full) && !(fb_push && fb_full) && !(rx_push && rx_full)
       && !(egr_push && egr_full))
   else $error("push into a full queue");
 
@@ -707,25 +818,36 @@ module cs_evq
   else $error("R order tag without its entry");
 
   order_counts_a :
-  assert property (32'(s_order_count) == 32'(send_count) + 32'(fb_count) + 32'(cmd_s_pending_q)
-      && 32'(r_order_count) == 32'(rx_count) + 32'(cmd_r_pending_q))
+  assert property (32'(s_order_count) == 32'(send_count) + 32'(fb_count)
+      + 32'(cmd_s_pending_q && !cmd_s_join_q)
+      && 32'(r_order_count) == 32'(rx_count) + 32'(cmd_r_pending_q && !cmd_r_join_q))
   else $error("order FIFO count disagrees with the queues");
+
+  arrivals_behind_queue_a :
+  assert property ((fb_direct || send_direct) |-> fb_empty && send_empty
+      && !(send_direct && fb_checked) && (!rx_direct || rx_empty) && (!egr_direct || egr_empty))
+  else $error("an arrival issued ahead of an older event");
 
   nothing_before_init_a :
   assert property (!init_done_i |-> !s_valid_o && !r_valid_o && !e_valid_o && !cmd_accept_o)
   else $error("issue before init_done");
 
-  egress_never_waits_a :
-  assert property (egr_count <= COUNT_W'(1))
-  else $error("egress_obs waited in its queue");
+  // Two observations of one port never issue in consecutive cycles.
+  egress_port_spacing_a :
+  assert property (e_valid_o && $past(e_valid_o) |-> e_obs_o.port != $past(e_obs_o.port))
+  else $error("two egress_obs of port %0d issued back to back", $sampled(e_obs_o.port));
+
+  egress_hold_once_a :
+  assert property (e_valid_o && egr_empty && egr_checked |-> !$past(e_hold))
+  else $error("an arrival issued while an older observation was held");
 
   egress_next_a :
   assert property (e_valid_o |-> $past(e_next_valid_o) && $past(e_next_port_o) == e_obs_o.port)
   else $error("egress issue without its port given ahead");
 
-  egress_copy_a :
-  assert property (!egr_empty |-> e_obs_q == egr_head)
-  else $error("egress_obs register differs from the queue head");
+  egress_port_copy_a :
+  assert property (!egr_empty |-> e_queued_port_q[0] == egr_head.port)
+  else $error("egress_obs port copy differs from the queue head");
 
   fb_head_copied_a :
   assert property (!fb_empty |-> s_head_ctx[0] == fb_head.ctx && s_head_t[0] == fb_head.t_ns)
@@ -737,7 +859,8 @@ module cs_evq
   else $error("send_req head copy differs from its queue");
 
   r_head_copied_a :
-  assert property (!rx_empty |-> r_ctx == rx_head.ctx && r_t == rx_head.t_ns && r_head_timed)
+  assert property (!rx_empty |-> r_head_ctx == rx_head.ctx && r_head_t == rx_head.t_ns
+      && r_head_timed)
   else $error("R lane head copy differs from its queue");
 
   no_scrub_in_quiesce_a :
@@ -775,6 +898,7 @@ module cs_evq
         err_valid_o,
         hold_s_o,
         hold_r_o,
+        hold_e_o,
         send_credit_o,
         fb_credit_o,
         rx_credit_o,

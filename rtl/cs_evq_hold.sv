@@ -1,83 +1,98 @@
-// Same-context issue hold of one lane, decided ahead. We keep the ctx, t_ns
-// and timed flag of every queued event of the lane in queue order, together
-// with a mask of the recent issues that block it. A mask bit is formed in the
-// cycle of the issue (or, for an older issue, when the event arrives), so the
-// hold of the lane's candidate is an OR of flops.
+// Same-context issue hold of one lane. We keep the ctx, t_ns, threshold and
+// timed flag of every queued event of the lane in queue order, together with
+// a mask of the recent issues that block it. A mask bit is formed in the
+// cycle of the issue (or, for an older issue, when the event is queued), so
+// the hold of a queued candidate is an OR of flops. An arrival that issues
+// in its check cycle is compared with the window of recent issues directly.
 module cs_evq_hold
   import cs_pkg::*;
 #(
-    parameter int unsigned WINDOW = I_S,
-    parameter int unsigned SPACING_W = 32,
-    parameter int unsigned QUEUES = 1,
-    parameter int unsigned DEPTH = 4,
+    parameter  int unsigned WINDOW  = I_S,
+    parameter  int unsigned QUEUES  = 1,
+    parameter  int unsigned DEPTH   = 4,
     localparam int unsigned QUEUE_W = (QUEUES > 1) ? $clog2(QUEUES) : 1
 ) (
-    input  logic                            clk_i,
+    input  logic                          clk_i,
     // The assertions' disable iff reads as a synchronous use to the linter.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                            rst_ni,
+    input  logic                          rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // An arriving event is written in any case, and counted when pushed.
-    input  logic [   QUEUES-1:0]            write_i,
-    input  logic [   QUEUES-1:0]            push_i,
-    input  logic [   QUEUES-1:0][CTX_W-1:0] push_ctx_i,
-    input  logic [   QUEUES-1:0][  T_W-1:0] push_t_i,
-    input  logic [   QUEUES-1:0]            push_timed_i,
-    input  logic [   QUEUES-1:0]            pop_i,
-    input  logic [SPACING_W-1:0]            spacing_i,
-    input  logic                            candidate_i,
-    input  logic [  QUEUE_W-1:0]            candidate_queue_i,
-    output logic [   QUEUES-1:0][CTX_W-1:0] head_ctx_o,
-    output logic [   QUEUES-1:0][  T_W-1:0] head_t_o,
-    output logic [   QUEUES-1:0]            head_timed_o,
-    output logic                            hold_o
+    // Checked arrivals of this cycle, one per queue, in lane order
+    input  logic [ QUEUES-1:0]            arrive_i,
+    input  logic [ QUEUES-1:0][CTX_W-1:0] arrive_ctx_i,
+    input  logic [ QUEUES-1:0][  T_W-1:0] arrive_t_i,
+    input  logic [ QUEUES-1:0]            arrive_timed_i,
+    // The arrival issues at once, or the queue's head issues
+    input  logic [ QUEUES-1:0]            direct_i,
+    input  logic [ QUEUES-1:0]            pop_i,
+    input  logic [    T_W-1:0]            spacing_i,
+    input  logic                          candidate_i,
+    input  logic [QUEUE_W-1:0]            candidate_queue_i,
+    input  logic                          candidate_arrival_i,
+    output logic [ QUEUES-1:0][CTX_W-1:0] head_ctx_o,
+    output logic [ QUEUES-1:0][  T_W-1:0] head_t_o,
+    output logic [ QUEUES-1:0]            head_timed_o,
+    output logic [  CTX_W-1:0]            candidate_ctx_o,
+    output logic [    T_W-1:0]            candidate_t_o,
+    output logic                          candidate_timed_o,
+    output logic                          hold_o
 );
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-  localparam int unsigned DIFF_W = T_W + 2;
 
-  // Head of the candidate's queue
-  logic               candidate_timed;
-  logic [  CTX_W-1:0] candidate_ctx;
-  logic [    T_W-1:0] candidate_t;
-  logic [ WINDOW-1:0] candidate_mask;
-  logic [COUNT_W-1:0] candidate_queued;
-
-  // Does an older operation with this ctx and t_ns block the event? The
-  // threshold min(older_t + spacing, 2^64 - 1) is compared as a difference,
-  // which gives the same answer because t_ns never exceeds 2^64 - 1.
-  function automatic logic blocks(input logic [CTX_W-1:0] older_ctx, input logic [T_W-1:0] older_t,
-                                  input logic [CTX_W-1:0] ctx, input logic [T_W-1:0] t,
-                                  input logic [SPACING_W-1:0] spacing);
-    logic signed [DIFF_W-1:0] lead;
-    lead = $signed({2'b00, t}) - $signed({2'b00, older_t});
-    return (older_ctx == ctx) && (lead >= $signed(DIFF_W'(spacing)));
+  // An older operation blocks an event of the same ctx at or above its
+  // threshold, which is kept as the unsaturated sum (see cs_t_add).
+  function automatic logic blocks(input logic [CTX_W-1:0] older_ctx, input logic [T_W:0] threshold,
+                                  input logic [CTX_W-1:0] ctx, input logic [T_W-1:0] t);
+    return (older_ctx == ctx) && cs_t_reached(t, threshold);
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Arrivals
+  // ---------------------------------------------------------------------------
+
+  logic [QUEUES-1:0][T_W:0] arrive_threshold;
+  logic [QUEUES-1:0]        push;
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_arrival
+    assign arrive_threshold[q] = cs_t_add(arrive_t_i[q], spacing_i);
+    assign push[q] = arrive_i[q] && !direct_i[q];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Queued events, position 0 at the head
+  // ---------------------------------------------------------------------------
+
+  logic [QUEUES-1:0][COUNT_W-1:0]             queued_q;
+  logic [QUEUES-1:0][  DEPTH-1:0][ CTX_W-1:0] queued_ctx_q;
+  logic [QUEUES-1:0][  DEPTH-1:0][   T_W-1:0] queued_t_q;
+  logic [QUEUES-1:0][  DEPTH-1:0][     T_W:0] queued_threshold_q;
+  logic [QUEUES-1:0][  DEPTH-1:0]             queued_timed_q;
+  // Bit k of an event's mask is set when the issue k + 1 cycles ago blocks it.
+  logic [QUEUES-1:0][  DEPTH-1:0][WINDOW-1:0] mask_q;
+
+  // ---------------------------------------------------------------------------
+  // Candidate
+  // ---------------------------------------------------------------------------
+
+  logic                                       candidate_timed;
+  logic [ CTX_W-1:0]                          candidate_ctx;
+  logic [   T_W-1:0]                          candidate_t;
+  logic [     T_W:0]                          candidate_threshold;
+  logic                                       candidate_blocked;
+  logic [QUEUES-1:0][ WINDOW-1:0]             window_blocks;
 
   // ---------------------------------------------------------------------------
   // Window of recent timed issues, position 0 issued one cycle ago
   // ---------------------------------------------------------------------------
 
-  // Position 0 keeps the issue's own t_ns, so that the issue cycle needs no
-  // add. The threshold is formed when it moves to position 1.
-  logic                                      issue;
-  logic [WINDOW-1:0]                         valid_q;
-  logic [WINDOW-1:0][  CTX_W-1:0]            ctx_q;
-  logic [   T_W-1:0]                         time_q;
-  logic [     T_W:0]                         threshold_sum;
-  logic [WINDOW-1:1][    T_W-1:0]            threshold_q;
-
-  logic [QUEUES-1:0][COUNT_W-1:0]            queued_q;
-  logic [QUEUES-1:0][  DEPTH-1:0][CTX_W-1:0] queued_ctx_q;
-  logic [QUEUES-1:0][  DEPTH-1:0][  T_W-1:0] queued_t_q;
-  logic [QUEUES-1:0][  DEPTH-1:0]            queued_timed_q;
+  logic                                       issue;
+  logic [WINDOW-1:0]                          valid_q;
+  logic [WINDOW-1:0][  CTX_W-1:0]             ctx_q;
+  logic [WINDOW-1:0][      T_W:0]             threshold_q;
 
   // Only the candidate can issue, and only a timed one enters the window.
-  assign issue = (pop_i != '0) && candidate_timed;
-
-  // The threshold saturates, so a time near the top of the range holds
-  // nothing behind it.
-  assign threshold_sum = {1'b0, time_q} + (T_W + 1)'(spacing_i);
+  assign issue = ((pop_i != '0) || (direct_i != '0)) && candidate_timed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -89,29 +104,24 @@ module cs_evq_hold
 
   always_ff @(posedge clk_i) begin
     ctx_q[0] <= candidate_ctx;
-    time_q <= candidate_t;
-    threshold_q[1] <= threshold_sum[T_W] ? '1 : threshold_sum[T_W-1:0];
+    threshold_q[0] <= candidate_threshold;
     for (int k = 1; k < WINDOW; k++) begin
       ctx_q[k] <= ctx_q[k-1];
-    end
-    for (int k = 2; k < WINDOW; k++) begin
       threshold_q[k] <= threshold_q[k-1];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Queued events, position 0 at the head
+  // Masks
   // ---------------------------------------------------------------------------
 
-  // Bit k of an event's mask is set when the issue k + 1 cycles ago blocks it.
-  logic [QUEUES-1:0][  DEPTH-1:0][WINDOW-1:0] mask_q;
-  logic [QUEUES-1:0][COUNT_W-1:0]             remaining;
-  logic [QUEUES-1:0][  DEPTH-1:0]             issue_blocks;
-  logic [QUEUES-1:0]                          arrival_issue_blocks;
-  logic [QUEUES-1:0][ WINDOW-1:0]             arrival_window_blocks;
+  logic [QUEUES-1:0][  DEPTH-1:0] issue_blocks;
+  logic [QUEUES-1:0]              arrival_issue_blocks;
+  logic [QUEUES-1:0][COUNT_W-1:0] remaining;
 
-  // Each event is compared with the head of every queue, and the pop of this
-  // cycle only picks the result, because it comes late.
+  // Each event is compared with the head of every queue and with every
+  // earlier arrival, and the issue of this cycle only picks the result,
+  // because it comes late.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       remaining[q] = queued_q[q] - COUNT_W'(pop_i[q]);
@@ -120,10 +130,9 @@ module cs_evq_hold
         for (int head = 0; head < QUEUES; head++) begin
           if ((head != q || k > 0) && pop_i[head] && queued_timed_q[head][0] && blocks(
                   queued_ctx_q[head][0],
-                  queued_t_q[head][0],
+                  queued_threshold_q[head][0],
                   queued_ctx_q[q][k],
-                  queued_t_q[q][k],
-                  spacing_i
+                  queued_t_q[q][k]
               )) begin
             issue_blocks[q][k] = 1'b1;
           end
@@ -133,19 +142,28 @@ module cs_evq_hold
       arrival_issue_blocks[q] = 1'b0;
       for (int head = 0; head < QUEUES; head++) begin
         if (pop_i[head] && queued_timed_q[head][0] && blocks(
-                queued_ctx_q[head][0], queued_t_q[head][0], push_ctx_i[q], push_t_i[q], spacing_i
+                queued_ctx_q[head][0], queued_threshold_q[head][0], arrive_ctx_i[q], arrive_t_i[q]
             )) begin
           arrival_issue_blocks[q] = 1'b1;
         end
       end
+      for (int older = 0; older < q; older++) begin
+        if (direct_i[older] && arrive_timed_i[older] && blocks(
+                arrive_ctx_i[older], arrive_threshold[older], arrive_ctx_i[q], arrive_t_i[q]
+            )) begin
+          arrival_issue_blocks[q] = 1'b1;
+        end
+      end
+    end
+  end
 
-      // Window positions 0 to WINDOW - 2 move up one place.
-      arrival_window_blocks[q] = '0;
-      arrival_window_blocks[q][0] = valid_q[0] &&
-          blocks(ctx_q[0], time_q, push_ctx_i[q], push_t_i[q], spacing_i);
-      for (int k = 1; k + 1 < WINDOW; k++) begin
-        arrival_window_blocks[q][k] = valid_q[k] && (ctx_q[k] == push_ctx_i[q])
-            && (push_t_i[q] >= threshold_q[k]);
+  // The window compares of the arrivals read registers only, and the hold of
+  // an arriving candidate comes from them.
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      for (int k = 0; k < WINDOW; k++) begin
+        window_blocks[q][k] = valid_q[k] &&
+            blocks(ctx_q[k], threshold_q[k], arrive_ctx_i[q], arrive_t_i[q]);
       end
     end
   end
@@ -155,26 +173,28 @@ module cs_evq_hold
       queued_q <= '0;
     end else begin
       for (int q = 0; q < QUEUES; q++) begin
-        queued_q[q] <= remaining[q] + COUNT_W'(push_i[q]);
+        queued_q[q] <= remaining[q] + COUNT_W'(push[q]);
       end
     end
   end
 
   // A pop moves every event one place up, and an arrival is written behind
-  // the events that stay. An arrival that is not pushed lands in a free place.
+  // the events that stay.
   always_ff @(posedge clk_i) begin
     for (int q = 0; q < QUEUES; q++) begin
       for (int k = 0; k < DEPTH; k++) begin
-        if (write_i[q] && remaining[q] == COUNT_W'(k)) begin
-          queued_ctx_q[q][k]   <= push_ctx_i[q];
-          queued_t_q[q][k]     <= push_t_i[q];
-          queued_timed_q[q][k] <= push_timed_i[q];
-          mask_q[q][k]         <= {arrival_window_blocks[q][WINDOW-2:0], arrival_issue_blocks[q]};
+        if (push[q] && remaining[q] == COUNT_W'(k)) begin
+          queued_ctx_q[q][k]       <= arrive_ctx_i[q];
+          queued_t_q[q][k]         <= arrive_t_i[q];
+          queued_threshold_q[q][k] <= arrive_threshold[q];
+          queued_timed_q[q][k]     <= arrive_timed_i[q];
+          mask_q[q][k]             <= {window_blocks[q][WINDOW-2:0], arrival_issue_blocks[q]};
         end else if (pop_i[q] && k + 1 < DEPTH) begin
-          queued_ctx_q[q][k]   <= queued_ctx_q[q][k+1];
-          queued_t_q[q][k]     <= queued_t_q[q][k+1];
-          queued_timed_q[q][k] <= queued_timed_q[q][k+1];
-          mask_q[q][k]         <= {mask_q[q][k+1][WINDOW-2:0], issue_blocks[q][k+1]};
+          queued_ctx_q[q][k]       <= queued_ctx_q[q][k+1];
+          queued_t_q[q][k]         <= queued_t_q[q][k+1];
+          queued_threshold_q[q][k] <= queued_threshold_q[q][k+1];
+          queued_timed_q[q][k]     <= queued_timed_q[q][k+1];
+          mask_q[q][k]             <= {mask_q[q][k+1][WINDOW-2:0], issue_blocks[q][k+1]};
         end else begin
           mask_q[q][k] <= {mask_q[q][k][WINDOW-2:0], issue_blocks[q][k]};
         end
@@ -189,23 +209,34 @@ module cs_evq_hold
   end
 
   always_comb begin
-    candidate_timed  = queued_timed_q[0][0];
-    candidate_ctx    = queued_ctx_q[0][0];
-    candidate_t      = queued_t_q[0][0];
-    candidate_mask   = mask_q[0][0];
-    candidate_queued = queued_q[0];
-    for (int q = 1; q < QUEUES; q++) begin
+    candidate_timed     = 1'b0;
+    candidate_ctx       = '0;
+    candidate_t         = '0;
+    candidate_threshold = '0;
+    candidate_blocked   = 1'b0;
+    for (int q = 0; q < QUEUES; q++) begin
       if (32'(candidate_queue_i) == q) begin
-        candidate_timed  = queued_timed_q[q][0];
-        candidate_ctx    = queued_ctx_q[q][0];
-        candidate_t      = queued_t_q[q][0];
-        candidate_mask   = mask_q[q][0];
-        candidate_queued = queued_q[q];
+        if (candidate_arrival_i) begin
+          candidate_timed     = arrive_timed_i[q];
+          candidate_ctx       = arrive_ctx_i[q];
+          candidate_t         = arrive_t_i[q];
+          candidate_threshold = arrive_threshold[q];
+          candidate_blocked   = window_blocks[q] != '0;
+        end else begin
+          candidate_timed     = queued_timed_q[q][0];
+          candidate_ctx       = queued_ctx_q[q][0];
+          candidate_t         = queued_t_q[q][0];
+          candidate_threshold = queued_threshold_q[q][0];
+          candidate_blocked   = mask_q[q][0] != '0;
+        end
       end
     end
   end
 
-  assign hold_o = candidate_i && candidate_timed && (candidate_mask != '0);
+  assign candidate_ctx_o   = candidate_ctx;
+  assign candidate_t_o     = candidate_t;
+  assign candidate_timed_o = candidate_timed;
+  assign hold_o            = candidate_i && candidate_timed && candidate_blocked;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -217,6 +248,8 @@ module cs_evq_hold
   end
 
   localparam int unsigned HELD_W = $clog2(WINDOW + 2);
+
+  localparam logic [T_W:0] SATURATED = {1'b0, {T_W{1'b1}}};
 
   logic [HELD_W-1:0] held_cycles_q;
   logic [WINDOW-1:0] window_blocking;
@@ -231,13 +264,12 @@ module cs_evq_hold
     end
   end
 
-  // The hold as the window gives it for the candidate of this cycle
+  // The hold as the window gives it for the candidate of this cycle, with
+  // the saturated threshold in its plain form
   always_comb begin
-    window_blocking[0] = valid_q[0] &&
-        blocks(ctx_q[0], time_q, candidate_ctx, candidate_t, spacing_i);
-    for (int k = 1; k < WINDOW; k++) begin
+    for (int k = 0; k < WINDOW; k++) begin
       window_blocking[k] = valid_q[k] && (ctx_q[k] == candidate_ctx)
-          && (candidate_t >= threshold_q[k]);
+          && ((T_W + 1)'(candidate_t) >= ((threshold_q[k] > SATURATED) ? SATURATED : threshold_q[k]));
     end
   end
 
@@ -245,6 +277,11 @@ module cs_evq_hold
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hold_o == (candidate_i && candidate_timed && window_blocking != '0))
   else $error("hold decided ahead differs from the window");
+
+  threshold_plain_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      candidate_i |-> candidate_threshold == (T_W + 1)'(candidate_t) + (T_W + 1)'(spacing_i))
+  else $error("threshold differs from the sum");
 
   hold_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_cycles_q <= HELD_W'(WINDOW))
@@ -254,21 +291,25 @@ module cs_evq_hold
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_o |-> !issue)
   else $error("held candidate issued");
 
-  pop_is_candidate_a :
+  issue_is_candidate_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pop_i != '0 |-> candidate_i && pop_i == QUEUES'(1) << candidate_queue_i)
-  else $error("a queue other than the candidate's popped");
+      (pop_i | direct_i) != '0 |-> candidate_i
+      && (pop_i | direct_i) == QUEUES'(1) << candidate_queue_i
+      && (direct_i != '0) == candidate_arrival_i)
+  else $error("a queue other than the candidate's issued");
 
-  candidate_queued_a :
+  candidate_backed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      candidate_i |-> 32'(candidate_queue_i) < QUEUES && candidate_queued != '0)
-  else $error("candidate from an empty queue");
+      candidate_i |-> 32'(candidate_queue_i) < QUEUES && (candidate_arrival_i ?
+      arrive_i[candidate_queue_i] && queued_q[candidate_queue_i] == '0
+      : queued_q[candidate_queue_i] != '0))
+  else $error("candidate without its event");
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue_checks
     queued_range_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        32'(queued_q[q]) + 32'(push_i[q]) - 32'(pop_i[q]) <= DEPTH
-        && !(pop_i[q] && queued_q[q] == '0) && (!push_i[q] || write_i[q]))
+        32'(queued_q[q]) + 32'(push[q]) - 32'(pop_i[q]) <= DEPTH
+        && !(pop_i[q] && queued_q[q] == '0) && (!direct_i[q] || arrive_i[q]))
     else $error("queue %0d copy overflow or underflow", q);
   end
 `endif

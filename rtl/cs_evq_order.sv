@@ -1,4 +1,6 @@
-// Order FIFO of stream tags, several pushes and one pop per cycle.
+// Order FIFO of stream tags, several pushes and one pop per cycle. While it
+// is empty the first tag pushed in a cycle is the head at once, and a pop in
+// that cycle takes it.
 module cs_evq_order #(
     parameter type T = logic [1:0],
     parameter int unsigned PUSHES = 2,
@@ -11,9 +13,10 @@ module cs_evq_order #(
     input  logic               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic [ PUSHES-1:0] push_i,
-    input  T                   tag_i  [PUSHES],
+    input  T                   tag_i       [PUSHES],
     input  logic               pop_i,
     output T                   head_o,
+    output logic               head_valid_o,
     output logic               empty_o,
     output logic [COUNT_W-1:0] count_o
 );
@@ -26,10 +29,15 @@ module cs_evq_order #(
   logic [  COUNT_W-1:0] count;
   logic [POINTER_W-1:0] slot          [PUSHES];
   logic [  COUNT_W-1:0] pushed;
+  T                     first_tag;
 
   // Pushes take consecutive slots in port order
   always_comb begin
     pushed = '0;
+    first_tag = tag_i[0];
+    for (int i = PUSHES - 1; i >= 0; i--) begin
+      if (push_i[i]) first_tag = tag_i[i];
+    end
     for (int i = 0; i < PUSHES; i++) begin
       slot[i] = write_pointer + POINTER_W'(pushed);
       pushed  = pushed + COUNT_W'(push_i[i]);
@@ -57,9 +65,10 @@ module cs_evq_order #(
     end
   end
 
-  assign head_o  = storage[read_pointer];
-  assign empty_o = (count == '0);
-  assign count_o = count;
+  assign head_o       = (count != '0) ? storage[read_pointer] : first_tag;
+  assign head_valid_o = (count != '0) || (push_i != '0);
+  assign empty_o      = (count == '0);
+  assign count_o      = count;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -74,8 +83,8 @@ module cs_evq_order #(
   else $error("order FIFO overflow");
 
   order_pop_empty_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> !empty_o)
-  else $error("order FIFO popped while empty");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o)
+  else $error("order FIFO popped with no tag");
 `endif
 
 endmodule

@@ -600,4 +600,58 @@ package cs_pkg;
       && ($bits(cs_frow_t) == FROW_W) && ($bits(cs_rstate_t) == WORD_W)
       && ($bits(cs_rrow_t) == RROW_W);
 
+  // ---------------------------------------------------------------------------
+  // Time compares and sums for the event queues
+  // ---------------------------------------------------------------------------
+
+  // Synthesis maps a 64-bit compare or sum written with an operator to a
+  // chain of full adders, about 1.7 ns at the slow corner. These two are
+  // written as bitwise logic with a prefix tree, six levels deep, so that
+  // they stay short after mapping.
+
+  // a < b on 64-bit times
+  function automatic logic cs_t_less(input logic [T_W-1:0] a, input logic [T_W-1:0] b);
+    logic [T_W-1:0] less;
+    logic [T_W-1:0] equal;
+    less  = ~a & b;
+    equal = ~(a ^ b);
+    for (int span = 1; span < T_W; span = 2 * span) begin
+      for (int i = 0; i + span < T_W; i += 2 * span) begin
+        less[i]  = less[i+span] | (equal[i+span] & less[i]);
+        equal[i] = equal[i+span] & equal[i];
+      end
+    end
+    return less[0];
+  endfunction
+
+  // t + spacing with its carry out, from a Sklansky prefix tree. As a hold
+  // threshold it stands for min(t + spacing, 2^64 - 1), and the carry is kept
+  // instead of a saturating select, because the carry comes last.
+  function automatic logic [T_W:0] cs_t_add(input logic [T_W-1:0] t,
+                                            input logic [T_W-1:0] spacing);
+    logic [T_W-1:0] generate_bits;
+    logic [T_W-1:0] propagate_bits;
+    logic [T_W-1:0] group_generate;
+    logic [T_W-1:0] group_propagate;
+    generate_bits   = t & spacing;
+    propagate_bits  = t ^ spacing;
+    group_generate  = generate_bits;
+    group_propagate = propagate_bits;
+    for (int span = 1; span < T_W; span = 2 * span) begin
+      for (int i = 0; i < T_W; i++) begin
+        if ((i / span) % 2 == 1) begin
+          group_generate[i] = group_generate[i]
+              | (group_propagate[i] & group_generate[(i/span)*span-1]);
+          group_propagate[i] = group_propagate[i] & group_propagate[(i/span)*span-1];
+        end
+      end
+    end
+    return {group_generate[T_W-1], propagate_bits ^ {group_generate[T_W-2:0], 1'b0}};
+  endfunction
+
+  // t at or above the threshold min(sum, 2^64 - 1) of a cs_t_add result
+  function automatic logic cs_t_reached(input logic [T_W-1:0] t, input logic [T_W:0] threshold);
+    return threshold[T_W] ? (&t) : !cs_t_less(t, threshold[T_W-1:0]);
+  endfunction
+
 endpackage

@@ -17,7 +17,9 @@ module tb_cs_evq;
   localparam int S_DRAIN = 19;
   localparam int R_DRAIN = 18;
   localparam int E_DRAIN = 10;
-  localparam int MARK_DELAY = 2;
+  // A send sees the mark of an egress_obs that issued at least a cycle
+  // before the send's acceptance.
+  localparam int MARK_DELAY = 1;
 
   localparam int CH_SEND = 0;
   localparam int CH_FB = 1;
@@ -67,53 +69,55 @@ module tb_cs_evq;
   cs_err_t        [             3:0]            err;
   logic                                         hold_s;
   logic                                         hold_r;
+  logic                                         hold_e;
   logic                                         starved_s;
   logic                                         starved_r;
 
   cs_evq #(
       .CFG(CFG)
   ) u_dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .params_i        (params),
-      .init_done_i     (init_done),
-      .send_valid_i    (send_valid),
-      .send_req_i      (send_req),
-      .send_credit_o   (send_credit),
-      .fb_valid_i      (fb_valid),
-      .fb_in_i         (fb_in),
-      .fb_credit_o     (fb_credit),
-      .rx_valid_i      (rx_valid),
-      .rx_pkt_i        (rx_pkt),
-      .rx_credit_o     (rx_credit),
-      .egr_valid_i     (egr_valid),
-      .egr_obs_i       (egr_obs),
-      .egr_credit_o    (egr_credit),
-      .port_mark_i     (port_mark),
-      .port_mark_t_i   (port_mark_t),
-      .s_valid_o       (s_valid),
-      .s_issue_o       (s_issue),
-      .r_valid_o       (r_valid),
-      .r_issue_o       (r_issue),
-      .e_valid_o       (e_valid),
-      .e_obs_o         (e_obs),
-      .e_next_valid_o  (),
-      .e_next_port_o   (),
-      .scrub_send_idx_i(scrub_send_idx),
-      .scrub_flow_idx_i(scrub_flow_idx),
-      .scrub_recv_idx_i(scrub_recv_idx),
-      .cmd_valid_i     (cmd_valid),
-      .cmd_s_en_i      (cmd_s_en),
-      .cmd_s_i         (cmd_s),
-      .cmd_r_en_i      (cmd_r_en),
-      .cmd_r_i         (cmd_r),
-      .cmd_accept_o    (cmd_accept),
-      .quiesce_req_i   (quiesce_req),
-      .quiesce_ack_o   (quiesce_ack),
-      .err_valid_o     (err_valid),
-      .err_o           (err),
-      .hold_s_o        (hold_s),
-      .hold_r_o        (hold_r),
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .params_i         (params),
+      .init_done_i      (init_done),
+      .send_valid_i     (send_valid),
+      .send_req_i       (send_req),
+      .send_credit_o    (send_credit),
+      .fb_valid_i       (fb_valid),
+      .fb_in_i          (fb_in),
+      .fb_credit_o      (fb_credit),
+      .rx_valid_i       (rx_valid),
+      .rx_pkt_i         (rx_pkt),
+      .rx_credit_o      (rx_credit),
+      .egr_valid_i      (egr_valid),
+      .egr_obs_i        (egr_obs),
+      .egr_credit_o     (egr_credit),
+      .port_mark_i      (port_mark),
+      .port_mark_t_i    (port_mark_t),
+      .s_valid_o        (s_valid),
+      .s_issue_o        (s_issue),
+      .r_valid_o        (r_valid),
+      .r_issue_o        (r_issue),
+      .e_valid_o        (e_valid),
+      .e_obs_o          (e_obs),
+      .e_next_valid_o   (),
+      .e_next_port_o    (),
+      .scrub_send_idx_i (scrub_send_idx),
+      .scrub_flow_idx_i (scrub_flow_idx),
+      .scrub_recv_idx_i (scrub_recv_idx),
+      .cmd_valid_i      (cmd_valid),
+      .cmd_s_en_i       (cmd_s_en),
+      .cmd_s_i          (cmd_s),
+      .cmd_r_en_i       (cmd_r_en),
+      .cmd_r_i          (cmd_r),
+      .cmd_accept_o     (cmd_accept),
+      .quiesce_req_i    (quiesce_req),
+      .quiesce_ack_o    (quiesce_ack),
+      .err_valid_o      (err_valid),
+      .err_o            (err),
+      .hold_s_o         (hold_s),
+      .hold_r_o         (hold_r),
+      .hold_e_o         (hold_e),
       .scrub_starved_s_o(starved_s),
       .scrub_starved_r_o(starved_r)
   );
@@ -158,57 +162,62 @@ module tb_cs_evq;
   } history_t;
 
   typedef struct {
-    longint           accepted;
+    longint           issued;
     logic [ECN_W-1:0] mark;
     logic [T_W-1:0]   t_ns;
   } mark_event_t;
 
-  longint                cycle;
-  int                    errors;
-  s_item_t               s_queue          [           $];
-  r_item_t               r_queue          [           $];
-  e_item_t               e_queue          [           $];
-  history_t              s_history        [    S_WINDOW];
-  history_t              r_history        [    R_WINDOW];
-  int                    s_guard;
-  int                    r_guard;
-  logic        [T_W-1:0] s_newest;
-  logic        [T_W-1:0] last_t           [           4];
-  bit                    granted          [           4];
-  int                    owed             [           4];
-  bit                    credit_next      [           4];
-  bit                    cmd_busy;
-  bit                    cmd_s_pending;
-  bit                    cmd_r_pending;
-  longint                s_last_issue;
-  longint                r_last_issue;
-  longint                e_last_issue;
-  bit                    err_expected     [           4];
-  cs_err_t               err_record       [           4];
-  mark_event_t           mark_log         [NUM_PORT_MAX] [$];
+  longint                   cycle;
+  int                       errors;
+  s_item_t                  s_queue               [           $];
+  r_item_t                  r_queue               [           $];
+  e_item_t                  e_queue               [           $];
+  history_t                 s_history             [    S_WINDOW];
+  history_t                 r_history             [    R_WINDOW];
+  int                       s_guard;
+  int                       r_guard;
+  logic        [   T_W-1:0] s_newest;
+  logic        [   T_W-1:0] last_t                [           4];
+  bit                       granted               [           4];
+  int                       owed                  [           4];
+  bit                       credit_next           [           4];
+  bit                       cmd_busy;
+  bit                       cmd_s_pending;
+  bit                       cmd_r_pending;
+  longint                   s_last_issue;
+  longint                   r_last_issue;
+  longint                   e_last_issue;
+  bit                       e_last_valid;
+  logic        [PORT_W-1:0] e_last_port;
+  bit                       discard_late          [           4];
+  bit                       err_expected          [           4];
+  cs_err_t                  err_record            [           4];
+  mark_event_t              mark_log              [NUM_PORT_MAX] [$];
 
   // Statistics that the phases check
-  int                    accepted_count   [           4];
-  int                    credit_count     [           4];
-  int                    s_hold_cycles;
-  int                    r_hold_cycles;
-  int                    held_scrubs;
-  int                    starved_cycles   [           2];
-  int                    skips_range;
-  int                    skips_regress;
-  int                    discards         [           4];
-  int                    ece_discards;
-  int                    cmds_accepted;
-  int                    cmds_both;
-  int                    reads_issued;
-  int                    marks_seen;
-  int                    marks_stale;
-  int                    fb_with_send;
-  int                    cmd_behind_event;
-  int                    quiesce_acks;
-  int                    acks_held_by_transfer;
-  longint                send_issue_cycles[           $];
-  longint                rx_issue_cycles  [           $];
+  int                       accepted_count        [           4];
+  int                       credit_count          [           4];
+  int                       s_hold_cycles;
+  int                       r_hold_cycles;
+  int                       e_hold_cycles;
+  int                       held_scrubs;
+  int                       starved_cycles        [           2];
+  int                       skips_range;
+  int                       skips_regress;
+  int                       discards              [           4];
+  int                       ece_discards;
+  int                       cmds_accepted;
+  int                       cmds_both;
+  int                       reads_issued;
+  int                       marks_seen;
+  int                       marks_stale;
+  int                       fb_with_send;
+  int                       cmd_behind_event;
+  int                       quiesce_acks;
+  int                       acks_held_by_transfer;
+  longint                   send_issue_cycles     [           $];
+  longint                   rx_issue_cycles       [           $];
+  longint                   e_issue_cycles        [           $];
 
   task automatic fail(string message);
     errors++;
@@ -229,12 +238,12 @@ module tb_cs_evq;
   endfunction
 
   // Marks a send accepted in cycle `now` must carry: the newest egress_obs of
-  // each port accepted at least MARK_DELAY cycles earlier, zero once stale.
+  // each port issued at least MARK_DELAY cycles earlier, zero once stale.
   function automatic cs_mark_vec_t expected_marks(longint now, logic [T_W-1:0] t);
     cs_mark_vec_t marks = '0;
     for (int p = 0; p < int'(CFG.num_port); p++) begin
       for (int i = mark_log[p].size() - 1; i >= 0; i--) begin
-        if (mark_log[p][i].accepted <= now - MARK_DELAY) begin
+        if (mark_log[p][i].issued <= now - MARK_DELAY) begin
           if (t > mark_log[p][i].t_ns && t - mark_log[p][i].t_ns > 64'(params.fb_floor)) begin
             marks_stale++;
           end else begin
@@ -263,6 +272,7 @@ module tb_cs_evq;
       owed[c] = 0;
       credit_next[c] = 1'b0;
       err_expected[c] = 1'b0;
+      discard_late[c] = 1'b0;
     end
     cmd_busy = 1'b0;
     cmd_s_pending = 1'b0;
@@ -270,6 +280,8 @@ module tb_cs_evq;
     s_last_issue = -1000;
     r_last_issue = -1000;
     e_last_issue = -1000;
+    e_last_valid = 1'b0;
+    e_last_port = '0;
     foreach (mark_log[p]) mark_log[p].delete();
   endtask
 
@@ -277,23 +289,25 @@ module tb_cs_evq;
   // Stimulus state
   // ---------------------------------------------------------------------------
 
-  int                       rate         [4];
-  bit                       slow_source;
-  bit                       compressed;
-  int                       error_rate;
-  int                       ctx_span;
-  int                       cmd_rate;
-  int                       source_count [4];
-  bit                       credit_seen  [4];
-  logic           [T_W-1:0] generated_t  [4];
-  cs_send_req_t             script_send  [$];
-  cs_fb_in_t                script_fb    [$];
-  cs_rx_pkt_t               script_rx    [$];
-  cs_egress_obs_t           script_egr   [$];
-  bit                       script_only;
-  logic           [T_W-1:0] time_offset;
-  longint                   first_credit;
-  longint                   first_send;
+  int                          rate          [4];
+  bit                          slow_source;
+  bit                          compressed;
+  int                          error_rate;
+  int                          ctx_span;
+  int                          cmd_rate;
+  int                          source_count  [4];
+  bit                          credit_seen   [4];
+  logic           [   T_W-1:0] generated_t   [4];
+  cs_send_req_t                script_send   [$];
+  cs_fb_in_t                   script_fb     [$];
+  cs_rx_pkt_t                  script_rx     [$];
+  cs_egress_obs_t              script_egr    [$];
+  bit                          script_only;
+  bit                          egr_rotate;
+  logic           [PORT_W-1:0] egr_last_port;
+  logic           [   T_W-1:0] time_offset;
+  longint                      first_credit;
+  longint                      first_send;
 
   function automatic bit chance(int percent);
     return $urandom_range(99) < percent;
@@ -343,6 +357,8 @@ module tb_cs_evq;
     bit          r_hold;
     bit          r_take;
     bit          r_scrub;
+    bit          e_head;
+    bit          e_hold;
     cs_s_issue_t s_expected;
     cs_r_issue_t r_expected;
     history_t    s_new;
@@ -451,17 +467,30 @@ module tb_cs_evq;
     if (r_scrub) r_guard = 0;
     else if (scrub_enable && r_guard < int'(CFG.scrub_guard)) r_guard++;
 
-    // E lane: every accepted egress_obs issues in the next cycle
-    if (e_queue.size() > 0) begin
-      if (e_queue[0].accepted != cycle - 1) fail("egress_obs not issued in time");
+    // E lane: in acceptance order, one a cycle, and an observation of the
+    // port that issued in the previous cycle waits a cycle
+    e_head = e_queue.size() > 0 && e_queue[0].accepted < cycle;
+    e_hold = e_head && e_last_valid && e_queue[0].obs.port == e_last_port;
+    if (hold_e !== e_hold) fail($sformatf("hold_e_o %b, model %b", hold_e, e_hold));
+    if (e_hold) e_hold_cycles++;
+    e_last_valid = 1'b0;
+    if (e_head && !e_hold) begin
       if (e_valid !== 1'b1 || e_obs !== e_queue[0].obs) begin
         fail($sformatf("E issue %b %p, expected %p", e_valid, e_obs, e_queue[0].obs));
       end
+      mark_log[e_queue[0].obs.port].push_back('{cycle, fake_mark(e_queue[0].obs),
+                                              e_queue[0].obs.t_ns});
+      if (mark_log[e_queue[0].obs.port].size() > 4) begin
+        void'(mark_log[e_queue[0].obs.port].pop_front());
+      end
+      e_last_valid = 1'b1;
+      e_last_port  = e_queue[0].obs.port;
+      e_issue_cycles.push_back(cycle);
       void'(e_queue.pop_front());
       popped[CH_EGR] = 1'b1;
       e_last_issue   = cycle;
     end else if (e_valid !== 1'b0) begin
-      fail("E lane issued with nothing queued");
+      fail("E lane issued with nothing to issue");
     end
   endtask
 
@@ -598,8 +627,6 @@ module tb_cs_evq;
         err_record[CH_EGR]   = record;
       end else begin
         e_queue.push_back('{cycle, egr_obs});
-        mark_log[egr_obs.port].push_back('{cycle, fake_mark(egr_obs), egr_obs.t_ns});
-        if (mark_log[egr_obs.port].size() > 4) void'(mark_log[egr_obs.port].pop_front());
       end
     end
 
@@ -645,6 +672,7 @@ module tb_cs_evq;
         && e_queue.size() == 0 && !cmd_busy && cycle - s_last_issue >= S_DRAIN
         && cycle - r_last_issue >= R_DRAIN && cycle - e_last_issue >= E_DRAIN;
     foreach (s_queue[i]) if (s_queue[i].accepted >= cycle) ack_expected = 1'b0;
+    foreach (discard_late[c]) if (discard_late[c]) ack_expected = 1'b0;
     if (ack_expected && (send_valid || fb_valid || rx_valid || egr_valid)) begin
       ack_expected = 1'b0;
       acks_held_by_transfer++;
@@ -705,13 +733,14 @@ module tb_cs_evq;
         owed[c] = 0;
         credit_next[c] = 1'b0;
       end else begin
-        available = owed[c] + int'(popped[c]) + int'(discarded[c]) + (granted[c] ? 0 : DEPTH);
+        available = owed[c] + int'(popped[c]) + int'(discard_late[c]) + (granted[c] ? 0 : DEPTH);
         release_now = !quiesce_req && available > 0;
         credit_next[c] = release_now;
         owed[c] = available - int'(release_now);
         granted[c] = 1'b1;
       end
     end
+    foreach (discard_late[c]) discard_late[c] = discarded[c];
   endtask
 
   // ---------------------------------------------------------------------------
@@ -805,6 +834,10 @@ module tb_cs_evq;
         bit bad_port = bad && chance(50);
         obs.port = bad_port ? PORT_W'($urandom_range(NUM_PORT_MAX - 1, CFG.num_port)) :
             PORT_W'($urandom_range(CFG.num_port - 1));
+        if (egr_rotate) begin
+          obs.port = (32'(egr_last_port) + 1 < CFG.num_port) ? egr_last_port + 1'b1 : '0;
+          egr_last_port = obs.port;
+        end
         obs.queued = QUEUED_W'($urandom_range(700));
         obs.drained_bytes = DRAIN_W'(random64());
         obs.pkt_ecn = ECN_W'($urandom());
@@ -965,6 +998,7 @@ module tb_cs_evq;
     int window = 600;
     $display("phase: credit loop at full rate, queue depth %0d", DEPTH);
     slow_source = 1'b1;
+    egr_rotate = 1'b1;
     compressed = 1'b0;
     error_rate = 0;
     ctx_span = 4;
@@ -976,9 +1010,90 @@ module tb_cs_evq;
     check_at_least("rx_pkt accepted", accepted_count[CH_RX] - start[CH_RX], window);
     check_at_least("egress_obs accepted", accepted_count[CH_EGR] - start[CH_EGR], window - 2);
     if (s_hold_cycles != 0 || r_hold_cycles != 0) fail("hold with clock-advancing timestamps");
+    if (e_hold_cycles != 0) fail("E hold with ports that change every cycle");
     traffic_off();
     wait_idle();
     slow_source = 1'b0;
+    egr_rotate  = 1'b0;
+  endtask
+
+  // One observation of the E lane, scripted
+  function automatic cs_egress_obs_t scripted_obs(logic [PORT_W-1:0] port);
+    cs_egress_obs_t obs;
+    obs.port = port;
+    obs.queued = QUEUED_W'($urandom_range(700));
+    obs.drained_bytes = DRAIN_W'(random64());
+    obs.pkt_ecn = ECN_W'($urandom());
+    obs.pkt_cap8 = CAP_W'($urandom());
+    obs.t_ns = next_time(CH_EGR, 1'b0);
+    return obs;
+  endfunction
+
+  // E-lane hold: a burst of one port issues every second cycle and holds
+  // each observation after the first once; alternating ports and one port
+  // with a free cycle between its observations never hold. A send in the
+  // check cycle of an observation also issues in the next cycle.
+  task automatic phase_egress_hold();
+    int holds;
+    $display("phase: E-lane hold");
+    traffic_off();
+    compressed = 1'b0;
+    wait_idle();
+
+    holds = e_hold_cycles;
+    e_issue_cycles.delete();
+    script_only = 1'b1;
+    for (int i = 0; i < DEPTH; i++) script_egr.push_back(scripted_obs(PORT_W'(1)));
+    wait_idle();
+    if (e_issue_cycles.size() != DEPTH) fail("burst of one port not issued whole");
+    for (int i = 1; i < e_issue_cycles.size(); i++) begin
+      if (e_issue_cycles[i] - e_issue_cycles[i-1] != 2) fail("one-port burst not two cycles apart");
+    end
+    if (e_hold_cycles - holds != DEPTH - 1) begin
+      fail($sformatf(
+           "one-port burst held %0d cycles, expected %0d", e_hold_cycles - holds, DEPTH - 1));
+    end
+
+    // A longer burst runs on the credits it gets back, one per two cycles
+    holds = e_hold_cycles;
+    e_issue_cycles.delete();
+    for (int i = 0; i < 4 * DEPTH; i++) script_egr.push_back(scripted_obs(PORT_W'(2)));
+    wait_idle();
+    if (e_issue_cycles.size() != 4 * DEPTH) fail("long one-port burst not issued whole");
+    if (e_issue_cycles[$] - e_issue_cycles[0] != 2 * (4 * DEPTH - 1)) begin
+      fail("long one-port burst not at one per two cycles");
+    end
+    check_at_least("E hold cycles, long burst", e_hold_cycles - holds, 4 * DEPTH - 1);
+
+    holds = e_hold_cycles;
+    e_issue_cycles.delete();
+    for (int i = 0; i < DEPTH; i++) script_egr.push_back(scripted_obs(PORT_W'(i % 2)));
+    wait_idle();
+    if (e_issue_cycles.size() != DEPTH || e_issue_cycles[$] - e_issue_cycles[0] != DEPTH - 1) begin
+      fail("alternating ports did not issue in consecutive cycles");
+    end
+    if (e_hold_cycles != holds) fail("E hold with alternating ports");
+
+    e_issue_cycles.delete();
+    script_egr.push_back(scripted_obs(PORT_W'(3)));
+    wait_cycles(2);
+    script_egr.push_back(scripted_obs(PORT_W'(3)));
+    wait_idle();
+    if (e_issue_cycles.size() != 2 || e_issue_cycles[1] - e_issue_cycles[0] != 2) begin
+      fail("one port two cycles apart not issued two cycles apart");
+    end
+    if (e_hold_cycles != holds) fail("E hold with one port two cycles apart");
+
+    // The check cycle: an event issues from its arrival register in the
+    // cycle after its acceptance.
+    send_issue_cycles.delete();
+    first_send = -1;
+    script_send.push_back('{ctx: 2, flow : 3, bytes: 64, t_ns: next_time(CH_SEND, 1'b0)});
+    wait_idle();
+    if (send_issue_cycles.size() != 1 || send_issue_cycles[0] != first_send + 1) begin
+      fail("send not issued in the cycle after its acceptance");
+    end
+    script_only = 1'b0;
   endtask
 
   // Random traffic of every kind with errors, commands and marks
@@ -1223,6 +1338,8 @@ module tb_cs_evq;
     slow_source = 1'b0;
     compressed = 1'b0;
     script_only = 1'b0;
+    egr_rotate = 1'b0;
+    egr_last_port = '0;
     error_rate = 0;
     ctx_span = 4;
     foreach (generated_t[c]) generated_t[c] = '0;
@@ -1240,6 +1357,7 @@ module tb_cs_evq;
     phase_full_rate();
     phase_same_cycle();
     phase_hold_pairs();
+    phase_egress_hold();
     phase_random(3000, 1'b0);
     phase_random(3000, 1'b1);
     phase_marks();
@@ -1253,8 +1371,10 @@ module tb_cs_evq;
     $display("skips: range %0d, regress %0d; discards: fb %0d (ece %0d), rx %0d, egress %0d",
              skips_range, skips_regress, discards[CH_FB], ece_discards, discards[CH_RX],
              discards[CH_EGR]);
-    $display("hold cycles: S %0d, R %0d; scrubs in held cycles %0d; starved cycles S %0d, R %0d",
-             s_hold_cycles, r_hold_cycles, held_scrubs, starved_cycles[0], starved_cycles[1]);
+    $display(
+        "hold cycles: S %0d, R %0d, E %0d; scrubs in held cycles %0d; starved cycles S %0d, R %0d",
+        s_hold_cycles, r_hold_cycles, e_hold_cycles, held_scrubs, starved_cycles[0],
+        starved_cycles[1]);
     $display("commands %0d (both lanes %0d, reads %0d); quiesce acks %0d, held by a transfer %0d",
              cmds_accepted, cmds_both, reads_issued, quiesce_acks, acks_held_by_transfer);
     check_at_least("send skips for range", skips_range, 10);
@@ -1264,6 +1384,7 @@ module tb_cs_evq;
     check_at_least("egress_obs discards", discards[CH_EGR], 10);
     check_at_least("commands on both lanes", cmds_both, 20);
     check_at_least("CTX_READ issued", reads_issued, 10);
+    check_at_least("E hold cycles in random traffic", e_hold_cycles, 40);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
