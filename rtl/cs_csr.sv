@@ -64,6 +64,7 @@ module cs_csr
     input  logic        [             2:0] ecc_dbe_i,
     input  logic                           hold_s_i,
     input  logic                           hold_r_i,
+    input  logic                           hold_e_i,
     input  logic                           scrub_starved_s_i,
     input  logic                           scrub_starved_r_i
 );
@@ -110,6 +111,7 @@ module cs_csr
   localparam logic [11:0] ADDR_DBE_RECV = 12'h0A4;
   localparam logic [11:0] ADDR_HOLD_S = 12'h0A8;
   localparam logic [11:0] ADDR_HOLD_R = 12'h0AC;
+  localparam logic [11:0] ADDR_HOLD_E = 12'h0B0;
 
   // Blocks by addr[11:7]: staged parameters, active parameters, and the error
   // counters by addr[11:9] with the source in addr[8:6]
@@ -181,6 +183,7 @@ module cs_csr
   logic           [             2:0]       ecc_dbe_q;
   logic                                    hold_s_q;
   logic                                    hold_r_q;
+  logic                                    hold_e_q;
   logic                                    scrub_starved_s_q;
   logic                                    scrub_starved_r_q;
   logic           [            31:0]       error_count;
@@ -188,6 +191,7 @@ module cs_csr
   logic           [             2:0][31:0] dbe_count;
   logic           [            31:0]       hold_s_count;
   logic           [            31:0]       hold_r_count;
+  logic           [            31:0]       hold_e_count;
   logic                                    entry_valid;
   cs_err_t                                 entry;
   logic           [            15:0]       entry_repeat;
@@ -252,7 +256,7 @@ module cs_csr
       ADDR_RES_AGE_CAP_HI, ADDR_RES_AGE_CTRL_LO, ADDR_RES_AGE_CTRL_HI, ADDR_ERR_INFO,
       ADDR_ERR_INDEX, ADDR_ERR_T_LO, ADDR_ERR_T_HI, ADDR_LOG_DROPPED, ADDR_LOG_LEVEL,
       ADDR_SBE_SEND, ADDR_SBE_FLOW, ADDR_SBE_RECV, ADDR_DBE_SEND, ADDR_DBE_FLOW, ADDR_DBE_RECV,
-      ADDR_HOLD_S, ADDR_HOLD_R:
+      ADDR_HOLD_S, ADDR_HOLD_R, ADDR_HOLD_E:
       return 1'b1;
       default:
       return offset[11:7] == BLOCK_STAGED || offset[11:7] == BLOCK_ACTIVE
@@ -412,6 +416,7 @@ module cs_csr
       ecc_dbe_q   <= '0;
       hold_s_q    <= 1'b0;
       hold_r_q    <= 1'b0;
+      hold_e_q    <= 1'b0;
       scrub_starved_s_q <= 1'b0;
       scrub_starved_r_q <= 1'b0;
     end else begin
@@ -420,6 +425,7 @@ module cs_csr
       ecc_dbe_q   <= ecc_dbe_i;
       hold_s_q    <= hold_s_i;
       hold_r_q    <= hold_r_i;
+      hold_e_q    <= hold_e_i;
       scrub_starved_s_q <= scrub_starved_s_i;
       scrub_starved_r_q <= scrub_starved_r_i;
     end
@@ -448,13 +454,15 @@ module cs_csr
       .ecc_dbe_i     (ecc_dbe_q),
       .hold_s_i      (hold_s_q),
       .hold_r_i      (hold_r_q),
+      .hold_e_i      (hold_e_q),
       .read_source_i (read_offset[8:6]),
       .read_cause_i  (read_offset[5:2]),
       .read_count_o  (error_count),
       .sbe_count_o   (sbe_count),
       .dbe_count_o   (dbe_count),
       .hold_s_count_o(hold_s_count),
-      .hold_r_count_o(hold_r_count)
+      .hold_r_count_o(hold_r_count),
+      .hold_e_count_o(hold_e_count)
   );
 
   cs_csr_log #(
@@ -543,6 +551,7 @@ module cs_csr
         ADDR_DBE_RECV: read_data = dbe_count[RAM_RECV];
         ADDR_HOLD_S: read_data = hold_s_count;
         ADDR_HOLD_R: read_data = hold_r_count;
+        ADDR_HOLD_E: read_data = hold_e_count;
         default: read_data = (read_offset[11:9] == BLOCK_COUNTERS) ? error_count : param_read_data;
       endcase
     end
@@ -573,7 +582,7 @@ module cs_csr
 
   reports_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {err_valid_q, ecc_sbe_q, ecc_dbe_q, hold_s_q, hold_r_q}
+      {err_valid_q, ecc_sbe_q, ecc_dbe_q, hold_s_q, hold_r_q, hold_e_q}
   ))
   else $error("error or event input unknown");
 `endif

@@ -19,6 +19,7 @@ module cs_csr_stats
     input  logic       [             2:0]       ecc_dbe_i,
     input  logic                                hold_s_i,
     input  logic                                hold_r_i,
+    input  logic                                hold_e_i,
     // Error counter read port, indexed by source and cause
     input  logic       [             2:0]       read_source_i,
     input  logic       [             3:0]       read_cause_i,
@@ -26,7 +27,8 @@ module cs_csr_stats
     output logic       [             2:0][31:0] sbe_count_o,
     output logic       [             2:0][31:0] dbe_count_o,
     output logic       [            31:0]       hold_s_count_o,
-    output logic       [            31:0]       hold_r_count_o
+    output logic       [            31:0]       hold_r_count_o,
+    output logic       [            31:0]       hold_e_count_o
 );
 
   localparam int unsigned CAUSE_SLOTS = 16;
@@ -97,6 +99,13 @@ module cs_csr_stats
       .rst_ni     (rst_ni),
       .increment_i(hold_r_i),
       .count_o    (hold_r_count_o)
+  );
+
+  cs_csr_counter u_hold_e (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .increment_i(hold_e_i),
+      .count_o    (hold_e_count_o)
   );
 
 endmodule

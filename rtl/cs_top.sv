@@ -87,6 +87,7 @@ module cs_top
   cs_err_t           [                   3:0] evq_err;
   logic                                       hold_s;
   logic                                       hold_r;
+  logic                                       hold_e;
   logic                                       scrub_starved_s;
   logic                                       scrub_starved_r;
 
@@ -237,6 +238,7 @@ module cs_top
       .err_o           (evq_err),
       .hold_s_o        (hold_s),
       .hold_r_o        (hold_r),
+      .hold_e_o        (hold_e),
       .scrub_starved_s_o(scrub_starved_s),
       .scrub_starved_r_o(scrub_starved_r)
   );
@@ -431,6 +433,7 @@ module cs_top
       .ecc_dbe_i      (ecc_dbe),
       .hold_s_i       (hold_s),
       .hold_r_i       (hold_r),
+      .hold_e_i       (hold_e),
       .scrub_starved_s_i(scrub_starved_s),
       .scrub_starved_r_i(scrub_starved_r)
   );

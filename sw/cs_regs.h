@@ -40,6 +40,7 @@
 #define CS_REG_DBE_RECV         0x0A4u
 #define CS_REG_HOLD_S           0x0A8u
 #define CS_REG_HOLD_R           0x0ACu
+#define CS_REG_HOLD_E           0x0B0u
 
 /* Staged parameter set; the active set reads back at CS_REG_ACTIVE(offset) */
 #define CS_REG_STAGED_BASE      0x200u

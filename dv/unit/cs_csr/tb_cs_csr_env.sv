@@ -125,6 +125,7 @@ module tb_cs_csr_env
       .ecc_dbe_i      (ecc_dbe),
       .hold_s_i       (hold_s),
       .hold_r_i       (hold_r),
+      .hold_e_i       (1'b0),
       .scrub_starved_s_i(starved_s),
       .scrub_starved_r_i(starved_r)
   );
