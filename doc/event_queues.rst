@@ -2,18 +2,27 @@ Event queues (cs_evq)
 =====================
 
 cs_evq sits between the four input channels and the three lanes. Every
-channel has its own credit queue of ``queue_depth`` entries, and every event
-is checked in the cycle it arrives. The S and R lanes take their operations
-in acceptance order from an order FIFO of stream tags, with command slots,
-scrub slots and the same-context hold in front of them. The E lane takes each
-egress_obs in the cycle after it arrives and never waits.
+transfer goes straight into an arrival register of its channel, with nothing
+ahead of it but the valid bit, and is checked from that register in the next
+cycle, the check cycle. Behind the arrival register every channel has its own
+credit queue of ``queue_depth`` entries. The S and R lanes take their
+operations in acceptance order from an order FIFO of stream tags, with command
+slots, scrub slots and the same-context hold in front of them. The E lane
+issues egress_obs in acceptance order, one per cycle, and holds an
+observation for a cycle when its port issued in the cycle before.
+
+An event that passes its checks can issue in its check cycle, straight from
+the arrival register, when nothing of its lane is queued ahead of it. It is
+written into its queue only when it has to wait. The checks therefore cost no
+cycle: a send_req presented in cycle *c* is checked and issued in *c*\ +1, as
+it would be from a queue written at the end of *c*.
 
 The unit is split into ``cs_evq`` (queues, order, lane issue, commands,
-quiesce) and four submodules: ``cs_evq_accept`` (the checks and the mark
-sample), ``cs_evq_credit`` (credit return of one channel), ``cs_evq_order``
-(the order FIFO) and ``cs_evq_hold`` (the hold of one lane, with a copy of
-the ctx and t_ns of its queued events). The queues are ``cs_credit_fifo``
-instances.
+quiesce, E lane) and four submodules: ``cs_evq_accept`` (the arrival
+registers, the checks and the mark sample), ``cs_evq_credit`` (credit return
+of one channel), ``cs_evq_order`` (the order FIFO) and ``cs_evq_hold`` (the
+hold of one lane, with a copy of the ctx, t_ns and threshold of its queued
+events). The queues are ``cs_credit_fifo`` instances.
 
 Ports
 -----
@@ -24,7 +33,8 @@ Cycle numbers below count from the cycle in which an input is presented.
 Port                    Dir   Meaning
 ======================  ====  ===============================================
 ``params_i``            in    Active parameter set. ``fb_floor``,
-                              ``ctrl_interval`` and ``w_min`` are read here.
+                              ``ctrl_interval`` and ``w_min`` are copied
+                              into registers every cycle and read there.
 ``init_done_i``         in    High once cs_ctxmem has finished its init sweep.
 ``send_valid_i``,       in    send_req channel: valid and request.
 ``send_req_i``
@@ -46,8 +56,8 @@ Port                    Dir   Meaning
 ``r_issue_o``
 ``e_valid_o``,          out   E lane issue and the observation.
 ``e_obs_o``
-``e_next_valid_o``,     out   An egress_obs is accepted in this cycle and
-``e_next_port_o``             issues in the next, and its port.
+``e_next_valid_o``,     out   An egress_obs may issue in the next cycle, and
+``e_next_port_o``             its port (see "E lane").
 ``scrub_send_idx_i``,   in    Rows that the next scrub slot of each lane
 ``scrub_flow_idx_i``,         reads, from cs_ctxmem.
 ``scrub_recv_idx_i``
@@ -66,7 +76,8 @@ Port                    Dir   Meaning
 ``err_valid_o``,        out   One error record per stream, indexed by
 ``err_o``                     ``cs_source_e`` (``SRC_SEND`` to ``SRC_EGRESS``).
 ``hold_s_o``,           out   High in every cycle in which the head of the
-``hold_r_o``                  lane is held.
+``hold_r_o``,                 lane is held.
+``hold_e_o``
 ``scrub_starved_s_o``,  out   High while the lane's scrub guard stands at
 ``scrub_starved_r_o``         ``scrub_guard`` (see "Scrub slots").
 ======================  ====  ===============================================
@@ -82,8 +93,10 @@ While ``init_done_i`` is low no credit is sent, and the source holds its
 count at zero. In the first cycle with ``init_done_i`` high (cycle *d*) each
 channel is granted ``queue_depth`` credits, and they leave one per cycle in
 cycles *d*\ +1 to *d*\ +4 with a depth of 4. After that a credit is returned
-for every entry that is freed. An entry freed in cycle *c* (issued, or
-discarded at acceptance) is returned as a pulse in cycle *c*\ +1. When more
+for every entry that is freed. An entry is held from acceptance, first in the
+arrival register. An entry freed in cycle *c* (issued, or discarded in its
+check cycle) is returned as a pulse in cycle *c*\ +1, so the credit of a
+discarded event comes two cycles after its acceptance. When more
 than one credit is owed they leave one per cycle, oldest first.
 
 A credit pulsed in cycle *k* can be spent from cycle *k*\ +1 on. A transfer
@@ -114,8 +127,9 @@ held by the source and the stored entries always add up to ``queue_depth``.
 Acceptance checks
 -----------------
 
-An event is accepted in the cycle it is presented. Each stream keeps the
-largest t_ns it has accepted (0 after reset). Every accepted event raises it,
+An event is accepted in the cycle it is presented and registered as it is.
+The checks read that register in the check cycle, the next one. Each stream
+keeps the largest t_ns it has accepted (0 after reset). Every accepted event raises it,
 a failed one included, and a regressed one cannot lower it. The checks and
 their outcomes are:
 
@@ -137,50 +151,59 @@ egress_obs  port >= num_port (``ERR_RANGE``), regression        discarded
 
 A failed send still takes its place in the S lane, so that its send_rsp
 comes back in order with deadline = t. The lane only answers a ``SOP_SKIP``,
-because cs_evq has already logged it. A discarded event never reaches a lane,
-and its entry is freed in the cycle it arrives, so its credit returns in the
-next cycle.
+because cs_evq has already logged it. A discarded event never reaches a lane
+or an order FIFO, and its entry is freed in its check cycle.
 
 Every failure is reported once, on ``err_valid_o[s]`` and ``err_o[s]`` of its
-stream, one cycle after acceptance, with the cause, the source, the index from
-the table and the event's t_ns.
+stream, in the check cycle (one cycle after acceptance), with the cause, the
+source, the index from the table and the event's t_ns. The record is formed
+from the arrival register in that cycle.
+
+The 64-bit compares of the checks, the marks and the hold are written as
+bitwise prefix trees (``cs_t_less``, ``cs_t_add`` in ``cs_pkg``), because
+synthesis maps a compare written with an operator to a ripple chain of about
+1.7 ns at the slow corner.
 
 First-hop marks
 ---------------
 
-A send_req accepted in cycle *c* stores a mark for every port with its queue
-entry::
+A send_req accepted in cycle *c* carries a mark for every port::
 
     marks[p] = (p < num_port and t_ns <= port_mark_t[p] + fb_floor) ? port_mark[p] : 0
 
 This is the rule ``elapsed(t_ns, port_mark_t[p]) > fb_floor ? 0 : mark``
-written without a subtraction. The sum is formed from the registered mark
-times at full width, so only the compare depends on the send's own t_ns.
+written without a subtraction. The marks are sampled as they stand in the
+acceptance cycle: every port's mark and its time are registered in cycle *c*
+beside the send, and the sum and compare are formed from those registers and
+the send's arrival register in the check cycle. The sum is kept at 65 bits,
+so it never wraps. ``fb_floor`` is read from a copy that is loaded every
+cycle. The first send after a parameter swap is accepted at the earliest in
+the cycle after the swap and checked a cycle later, when the copy holds the
+new value.
 
 cs_egress updates a port's mark at the end of the cycle in which an
-egress_obs issues, and cs_evq issues every egress_obs in the cycle after it is
-accepted. The E lane takes the observation from a register of its own, which
-is loaded at acceptance, because its queue never holds more than that one
-entry. An egress_obs accepted in cycle *c*\ -2 therefore issues in *c*\ -1
-and is visible to a send accepted in cycle *c*, and one accepted in *c*\ -1
-is not. This is the visibility rule with ``MARK_LAG`` = 2, and it holds
-exactly. A mark left by an old burst on an idle port reads as zero once it is
-more than ``fb_floor`` older than the send.
-
-The port of an egress_obs also goes to cs_egress in the cycle it is
-accepted, on ``e_next_port_o``, so that the lane reads the port's window
-state a cycle ahead of issue.
+egress_obs issues. A send accepted in cycle *c* therefore sees the mark of
+every egress_obs that issued in *c*\ -1 or earlier, and of none that issued
+later. An egress_obs issues in the cycle after its acceptance when the E lane
+has nothing queued and no hold applies, so without waits this is the
+visibility rule with ``MARK_LAG`` = 2: one accepted in *c*\ -2 is visible,
+one accepted in *c*\ -1 is not. An observation that waits in the E lane
+becomes visible as many cycles later. A mark left by an old burst on an idle
+port reads as zero once it is more than ``fb_floor`` older than the send.
 
 Issue order
 -----------
 
 The S lane issues fb_in, send_req and S commands in the order they were
-accepted. cs_evq pushes one stream tag per accepted operation into an order
-FIFO, fb_in first, then send_req, then a command that enters in the same
-cycle. The lane issues the head of that FIFO. The R lane does the same for
-rx_pkt and R commands. An event accepted in cycle *c* can issue in cycle
-*c*\ +1 at the earliest, so with empty queues a send_req presented in cycle
-*c* issues in *c*\ +1 and its send_rsp comes in *c*\ +19.
+accepted. In the check cycle cs_evq pushes one stream tag per event that
+passed into an order FIFO, fb_in first, then send_req, then the records of a
+command that entered in the acceptance cycle. The lane issues the head of
+that FIFO. While the FIFO is empty the first tag pushed in the cycle is the
+head at once, and the lane takes the event from its arrival register (or the
+command from ``cmd_s_i``). The R lane does the same for rx_pkt and R
+commands. An event accepted in cycle *c* can issue in cycle *c*\ +1 at the
+earliest, so with empty queues a send_req presented in cycle *c* issues in
+*c*\ +1 and its send_rsp comes in *c*\ +19.
 
 The order FIFOs hold ``2 * queue_depth + 1`` tags (S) and ``queue_depth + 1``
 tags (R), rounded up to a power of two, so they can never overflow.
@@ -205,9 +228,11 @@ R command        ``cmd_r_i`` as presented
 Commands
 --------
 
-A command is taken once ``init_done_i`` is high. It joins the order in the
-first cycle it is presented, behind every event accepted in that cycle, and
-its S record, its R record or both enter the two order FIFOs. ``cmd_accept_o``
+A command is taken once ``init_done_i`` is high, in the first cycle it is
+presented. Its S record, its R record or both enter the two order FIFOs in
+the next cycle, behind every event accepted in the cycle the command was
+taken, because those are checked and pushed then. A record can issue in the
+cycle it is pushed, as an event can. ``cmd_accept_o``
 pulses in the cycle in which the last of its records issues, so a two-lane
 command is accepted when the slower lane has taken it. A command with neither
 record is accepted in the cycle it is presented. One command is in flight at a
@@ -228,7 +253,7 @@ operations take part: ``SOP_SEND`` and ``SOP_FB`` in the S lane and
 
 At issue each timed operation records its ctx and the threshold
 ``min(t_ns + spacing, 2^64 - 1)``, with ``spacing`` = ``ctrl_interval`` (S)
-or ``w_min`` (R). The candidate is held in any cycle in which an operation
+or ``w_min`` (R), read from copies that are loaded every cycle. The candidate is held in any cycle in which an operation
 issued in one of the last ``I_S`` = 3 cycles (S) or ``I_R`` = 6 cycles (R) has
 the same ctx and a threshold at or below the candidate's t_ns. A held
 candidate blocks its lane and is never overtaken, and the held cycle goes
@@ -240,22 +265,61 @@ apart, with three held cycles between them. With t = 5,000,000 and 5,999,999
 they issue in consecutive cycles. Timestamps that advance with the clock never
 hold.
 
-The hold is decided a cycle ahead, so that the lane's issue and the RAM read
-enables behind it start from registers. ``cs_evq_hold`` keeps the ctx, t_ns
-and timed flag of every queued fb_in and send_req (S lane) or rx_pkt (R lane)
-in queue order, beside the ``cs_credit_fifo`` that holds the whole event, and
-with each of them a mask of ``I_S`` (or ``I_R``) bits. Bit k is set when the
-operation issued k + 1 cycles ago blocks the event. In the cycle of a timed
-issue every queued event is compared with the issuing head, and an event that
-arrives is compared with the issue of its cycle and the window registers.
-The masks shift by one bit each cycle, and the hold of the candidate is the OR
-of its queue head's mask. The issue record takes the candidate's ctx and t_ns
-from the same copies. The issue's own t_ns is kept for one cycle and its
-threshold is formed as it moves on, so the compare in the issue cycle is a
-difference, ``t_ns - t_issue >= spacing``, which gives the same result as the
-saturated threshold. Pops come late in the cycle, so each event is compared
-with the head of every queue of the lane, and the pops only pick the result
-that counts.
+For a queued candidate the hold is decided a cycle ahead, so that the lane's
+issue and the RAM read enables behind it start from registers.
+``cs_evq_hold`` keeps the ctx, t_ns, threshold and timed flag of every queued
+fb_in and send_req (S lane) or rx_pkt (R lane) in queue order, beside the
+``cs_credit_fifo`` that holds the whole event, and with each of them a mask of
+``I_S`` (or ``I_R``) bits. Bit k is set when the operation issued k + 1
+cycles ago blocks the event. In the cycle of a timed issue every queued event
+is compared with the threshold of the issuing head, and an event that is
+queued in its check cycle is compared with the issue of that cycle and the
+window registers. The masks shift by one bit each cycle, and the hold of a
+queued candidate is the OR of its queue head's mask. An arriving candidate,
+which issues from its arrival register, is compared with the window registers
+directly in its check cycle. The issue record takes the candidate's ctx and
+t_ns from the same copies or from the arrival register.
+
+Each threshold is formed once, as ``t_ns + spacing`` in the check cycle, and
+stored at 65 bits with the event. A threshold with its top bit set stands for
+2^64 - 1, so it blocks only t_ns = 2^64 - 1, as the saturated value does.
+Issues come late in the cycle, so each event is compared with the head of
+every queue of the lane and with the arrival ahead of it in the same cycle,
+and the issue only picks the result that counts.
+
+E lane
+------
+
+The E lane issues egress_obs in acceptance order, at most one per cycle. The
+candidate is the head of the E queue, or the arrival in its check cycle when
+the queue is empty. A candidate whose port equals the port of the
+observation that issued in the previous cycle is held one cycle, so two
+observations of one port issue at least two cycles apart. This leaves
+cs_egress two cycles for the read, update and write of a port's window.
+``hold_e_o`` is high in every held cycle and is counted in ``HOLD_E``. A held
+observation blocks the observations behind it, and an observation of another
+port behind it never overtakes it.
+
+For example, four observations of port 1 presented in cycles 10 to 13 issue
+in cycles 11, 13, 15 and 17, with held cycles 12, 14 and 16. Observations of
+ports 1, 2, 1, 2 in cycles 10 to 13 issue in 11 to 14 without a hold, and
+two of port 3 in cycles 10 and 12 issue in 11 and 13 without a hold. A
+burst of one port at full credit rate runs at one observation per two cycles,
+and its credits come back at that rate.
+
+An egress_obs presented in cycle *c* is answered at *c*\ +10 when the E lane
+is empty and no hold applies, and later by the cycles it waits. With four
+entries at most three observations wait ahead of it, so it issues at most
+2 * ``queue_depth`` = 8 cycles after acceptance and is answered within 17.
+
+cs_egress reads the window of a port a cycle ahead of its issue, from
+``e_next_valid_o`` and ``e_next_port_o``. They name next cycle's candidate:
+the queue head after this cycle's pop, else this cycle's arrival when it waits,
+else the transfer on the port now. In that last case the port field goes to
+cs_egress before its checks, because an observation that issues in the cycle
+after its acceptance has no earlier register. A read for a candidate that is
+then held or discarded is not used, and the read is repeated for the cycle in
+which the candidate issues.
 
 Scrub slots
 -----------
@@ -290,7 +354,7 @@ credit released in the cycle before the request rises still appears in the
 first quiesced cycle.
 
 ``quiesce_ack_o`` is high in every cycle in which the request is high, every
-queue and order FIFO is empty, no command is in flight, each lane has
+arrival register, queue and order FIFO is empty, no command is in flight, each lane has
 issued nothing for its full depth, and no transfer arrives on any of the four
 channels. The depths are counted from the lane's last issue cycle, scrub
 slots included:
@@ -354,8 +418,11 @@ The RTL asserts that:
   does not issue, and the hold decided ahead equals the compare of the
   candidate with the window in its own cycle;
 * the copies of the queue heads in ``cs_evq_hold`` equal the queues;
-* an egress_obs never waits in its queue, the E lane's register equals the
-  queue head, and no scrub slot is issued during a quiesce;
+* two egress_obs of one port never issue in consecutive cycles, an arrival
+  never issues ahead of a held observation, the E lane's copy of the queued
+  ports equals the queue, and no scrub slot is issued during a quiesce;
+* an arrival issues only when nothing of its lane is queued, and the prefix
+  compares and sums equal their plain forms;
 * a command is held stable until it is accepted.
 
 Verification
@@ -371,8 +438,11 @@ after ``init_done_i``, all channels at full rate with a depth of 4, fb_in,
 send_req and a command in one cycle, the exact hold of compressed-time pairs
 in both lanes and no hold for clock-advancing timestamps, random traffic with
 range, ece and regression errors and commands in clock and compressed time,
-mark sampling with stale marks, full S and R lanes that never get a scrub
-slot and read as starved once the guard runs out, a quiesce under traffic,
+mark sampling with stale marks, the E hold (a burst of one port, a long
+burst on returned credits, alternating ports, one port with a free cycle
+between, each with its held cycles counted on ``hold_e_o``), an event issued
+from its arrival register in the cycle after acceptance, full S and R lanes
+that never get a scrub slot and read as starved once the guard runs out, a quiesce under traffic,
 sixty quiesces with sparse sources (some of which must meet an acknowledge
 held by a transfer),
 and a reset in mid-traffic followed by a send in the first
@@ -381,11 +451,12 @@ four-state runs from X, and in Verilator.
 
 Synthesis of the unit alone at the slow corner (``make synth-units
 SYNTH_UNITS=cs_evq``), with 0.5 ns of input and output delay, meets the
-2.5 ns clock by the synthesis tool's layout estimate (37 ps to spare). Timed
-as written, before any net is buffered, every path between registers has at
-least 154 ps to spare, and the paths that miss start at inputs: the send_req
-fields into the queue entry (-164 ps), the spacing parameters into the hold
-masks (-167 ps) and the rx_pkt fields into their queue and order FIFO
-(-75 ps). In the
-full design the parameters come from cs_csr's registers and those paths meet,
-while the send_req paths start at the block's ports.
+2.5 ns clock as written, with a worst slack of +39.7 ps and no negative slack
+(26,467 cells, 5,279 flops, 3,722 um2). The worst paths run from the rx_pkt
+arrival register through the regression compare into the hold's copies of
+the queued events. Before the arrival registers the unit missed by 194.8 ps
+(total -16.1 ns, 15,964 cells, 3,029 flops), on the send_req fields and the
+spacing parameters into the queue entry and the hold masks. The flops added
+are the arrival registers, the port marks and times registered at
+acceptance, the thresholds stored with the queued events and the copies of
+the parameters.

@@ -186,7 +186,9 @@ egress_obs       port out of range or regression  discarded, logged, no egress_r
 
 A failed send_req still takes its place in the order and is answered like any
 other send, so the datapath can match responses to requests by order. A
-discarded event frees its entry at once and changes no state. The range check
+discarded event changes no state. Its entry is freed in the cycle after its
+acceptance, when the checks are made, so its credit comes two cycles after
+the transfer. The range check
 comes first, so a send_req that fails both is answered ``ST_RANGE``. An event
 that fails its range check still raises its channel's last timestamp.
 
@@ -205,8 +207,23 @@ send_rsp               c + 19 when the send queue is empty and no hold applies,
 fb_out                 c + 15 for the rx_pkt that closes or restarts a window when the
                        rx queue is empty and no hold applies, later by the cycles it
                        waits in the queue
-egress_rsp             exactly c + 10 (``E_LATENCY``)
+egress_rsp             c + 10 (``E_LATENCY``) when the egress queue is empty and no hold
+                       applies, later by the cycles it waits in the queue (c + 11 after
+                       one hold)
 =====================  =================================================================
+
+Egress observations issue to the egress lane in acceptance order, at most
+one per cycle. An observation whose port equals the port of the observation
+that issued in the previous cycle is held one cycle, so two observations of
+one port issue at least two cycles apart. Every cycle in which an observation
+is held by this rule increments ``HOLD_E``. The answers stay in acceptance
+order, and the hold changes no result (mark, capacity stamp or estimator
+state). For example, four observations of port 1 presented in cycles 10 to 13
+are answered in cycles 20, 22, 24 and 26, and ``HOLD_E`` grows by 3. Four
+observations of ports 1, 2, 1, 2 in cycles 10 to 13 are answered in cycles 20
+to 23, and two of one port presented two cycles apart are not held. A burst
+of one port at full credit rate therefore runs at one observation per two
+cycles, and its credits are returned at that rate.
 
 Every accepted event is answered or logged within 64 cycles whatever the input
 sequence.
@@ -283,6 +300,7 @@ Offset   Name                 Acc   Contents
 0x0A4    ``DBE_RECV``         RO    receiver RAM
 0x0A8    ``HOLD_S``           RO    cycles an S-lane candidate was held at issue
 0x0AC    ``HOLD_R``           RO    cycles an R-lane candidate was held at issue
+0x0B0    ``HOLD_E``           RO    cycles an E-lane observation was held at issue
 0x200    staged parameters    RW    layout below
 0x300    active parameters    RO    the same layout, the set in force
 0x400    ``ERR_COUNT``        RO    counter of source s and cause c at 0x400 + 4 * (16 * s + c),
@@ -506,12 +524,21 @@ Case                                              Outcome
 send_req and fb_in of one aggregate in one cycle  fb_in is applied first, then the send.
 Two events of one aggregate, flow, receiver       Applied in acceptance order, each seeing the
 context or port in consecutive cycles             full effect of the one before.
-send_req and egress_obs to its port               The send sees the mark of every egress_obs
-                                                  to its port accepted at least ``MARK_LAG`` =
-                                                  2 cycles before it and of none accepted
-                                                  later. A mark whose observation t_ns is more
-                                                  than ``fb_floor`` below the send's t_ns
-                                                  reads as 0.
+send_req and egress_obs to its port               The marks are sampled in the send's
+                                                  acceptance cycle c. The send sees the mark
+                                                  of every egress_obs to its port accepted in
+                                                  a cycle a with a + w <= c - 2, where w is
+                                                  the cycles that observation waited in the
+                                                  egress queue (its egress_rsp latency minus
+                                                  10), and of none other. Without waits this
+                                                  is every egress_obs accepted at least
+                                                  ``MARK_LAG`` = 2 cycles before the send. A
+                                                  mark whose observation t_ns is more than
+                                                  ``fb_floor`` below the send's t_ns reads as
+                                                  0.
+Two egress_obs of one port in consecutive cycles  The second is held one cycle and answered a
+                                                  cycle later (see "Responses and their
+                                                  latency").
 A command and events of its context               Events accepted before the ``CMD`` write
                                                   completes come before the command, events
                                                   accepted after ``CMD_STATUS`` shows it done

@@ -40,9 +40,10 @@ E         egress_obs                                 port estimators in flops
 =========  ===================================================================
 Unit       Job
 =========  ===================================================================
-cs_evq     Credit queues, timestamp regression check, first-hop mark sampling,
-           lane issue in acceptance order, the same-context issue hold,
-           command and scrub slots, quiesce for PARAM_LOAD.
+cs_evq     Arrival registers, credit queues, timestamp regression check,
+           first-hop mark sampling, lane issue in acceptance order, the
+           same-context issue hold, the same-port hold of the E lane, command
+           and scrub slots, quiesce for PARAM_LOAD.
 cs_ctxmem  Sender, flow and receiver RAMs, SECDED, init sweep, scrubber, read
            bypass of retired writes, match flags, retired-row history.
 cs_rate    Signal recording and the control step of the rate law.
@@ -157,7 +158,9 @@ S lane
 =====  ==========  =================================================================
 Stage  Unit        Work
 =====  ==========  =================================================================
-0      cs_ctxmem   read address of the sender and flow rows
+acc.   cs_evq      transfer and port marks registered (the acceptance cycle)
+0      cs_evq,     checks, first-hop marks and hold of an event that issues from
+       cs_ctxmem   its arrival register; read address of the sender and flow rows
 1-2    cs_ctxmem   RAM
 3      cs_ctxmem   SECDED correct, bypass of retired writes, match flags
 4      cs_rate     record signals and capacity, seed, step decision, ages
@@ -178,17 +181,22 @@ Stage  Unit        Work
 18     cs_pacer    send_rsp register, flow row written back
 =====  ==========  =================================================================
 
-A send_req presented on the port in cycle c is written into its queue at the
-end of cycle c and can issue in cycle c+1. Its send_rsp is valid in cycle
-c+1+18 = c+19 when the queue is empty, inside the 20-cycle budget.
+A send_req presented on the port in cycle c is registered at the end of cycle
+c and checked in c+1. With nothing of the S lane queued ahead of it, it issues
+in c+1 from that register, and otherwise it is written into its queue. Its
+send_rsp is valid in cycle c+1+18 = c+19 when the queue is empty, inside the
+20-cycle budget. The R lane takes an rx_pkt the same way.
 
 R lane and E lane
 ~~~~~~~~~~~~~~~~~
 
 The R lane follows the same front end (stages 0 to 3) and cs_rxest owns
 stages 4 to ``R_WB``. :doc:`receive_lane` gives its stage table. The E lane
-is wholly inside cs_egress, which answers every egress_obs after exactly
-``E_LATENCY`` cycles (:doc:`egress_lane`).
+is wholly inside cs_egress (:doc:`egress_lane`). cs_evq issues egress_obs to
+it in acceptance order, one per cycle, and holds an observation one cycle when
+its port issued in the cycle before (:doc:`event_queues`, "E lane"), so an
+egress_obs is answered ``E_LATENCY`` cycles after it is presented plus the
+cycles it waits.
 
 Row layouts
 -----------
