@@ -244,9 +244,8 @@ module cs_evq_accept
   for (genvar p = 0; p < NUM_PORT_MAX; p++) begin : g_mark_checks
     mark_plain_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        send_valid_q && p < int'(CFG.num_port) |-> (send_marks_o[p] != '0
-        || mark_q[p] == '0) == ({1'b0, send_req_q.t_ns} <= {1'b0, mark_t_q[p]}
-        + (T_W + 1)'(fb_floor_q)))
+        send_valid_q && p < int'(CFG.num_port) |-> send_marks_o[p] == (({1'b0, send_req_q.t_ns}
+        <= {1'b0, mark_t_q[p]} + (T_W + 1)'(fb_floor_q)) ? mark_q[p] : '0))
     else $error("mark of port %0d differs from its plain form", p);
   end
 `endif
