@@ -71,6 +71,7 @@ module tb_cs_csr_env
   logic        [             2:0] ecc_dbe;
   logic                           hold_s;
   logic                           hold_r;
+  logic                           hold_e;
   logic                           starved_s;
   logic                           starved_r;
 
@@ -125,7 +126,7 @@ module tb_cs_csr_env
       .ecc_dbe_i      (ecc_dbe),
       .hold_s_i       (hold_s),
       .hold_r_i       (hold_r),
-      .hold_e_i       (1'b0),
+      .hold_e_i       (hold_e),
       .scrub_starved_s_i(starved_s),
       .scrub_starved_r_i(starved_r)
   );
@@ -423,6 +424,7 @@ module tb_cs_csr_env
   longint     model_dbe      [         3];
   longint     model_hold_s;
   longint     model_hold_r;
+  longint     model_hold_e;
   longint     model_dropped;
   longint     model_loggable;
   bit         stage_valid    [         6];
@@ -442,6 +444,7 @@ module tb_cs_csr_env
     end
     model_hold_s   = 0;
     model_hold_r   = 0;
+    model_hold_e   = 0;
     model_dropped  = 0;
     model_loggable = 0;
     foreach (stage_valid[reporter]) stage_valid[reporter] = 1'b0;
@@ -503,6 +506,7 @@ module tb_cs_csr_env
       end
       if (hold_s) model_hold_s = bump(model_hold_s, 1);
       if (hold_r) model_hold_r = bump(model_hold_r, 1);
+      if (hold_e) model_hold_e = bump(model_hold_e, 1);
     end
   end
 
@@ -606,6 +610,7 @@ module tb_cs_csr_env
     end
     expect_reg(REG_HOLD_S, 32'(model_hold_s), {what, ": HOLD_S"});
     expect_reg(REG_HOLD_R, 32'(model_hold_r), {what, ": HOLD_R"});
+    expect_reg(REG_HOLD_E, 32'(model_hold_e), {what, ": HOLD_E"});
     if (with_dropped) expect_reg(REG_LOG_DROPPED, 32'(model_dropped), {what, ": LOG_DROPPED"});
   endtask
 
@@ -694,6 +699,7 @@ module tb_cs_csr_env
     ecc_dbe = '0;
     hold_s  = 1'b0;
     hold_r  = 1'b0;
+    hold_e  = 1'b0;
     starved_s = 1'b0;
     starved_r = 1'b0;
     model_reset();
@@ -717,7 +723,7 @@ module tb_cs_csr_env
     expect_reg(REG_ID, 32'h4343_0100, "ID");
     expect_reg(REG_ID | 12'h3, 32'h4343_0100, "ID, unaligned");
     expect_reg(REG_STATUS, 32'(init_is_done), "STATUS");
-    for (int offset = 12'h008; offset <= 12'h0AC; offset += 4) begin
+    for (int offset = 12'h008; offset <= 12'h0B0; offset += 4) begin
       access_e access = access_of(12'(offset));
       if (access == ACCESS_NONE) continue;
       read_reg(12'(offset), value);
@@ -847,7 +853,7 @@ module tb_cs_csr_env
         12'h06C,
         12'h088,
         12'h08C,
-        12'h0B0,
+        12'h0B4,
         12'h100,
         12'h1FC,
         12'h280,
@@ -1408,6 +1414,7 @@ module tb_cs_csr_env
       ecc_dbe = 3'($urandom()) & {3{$urandom_range(0, 7) == 0}};
       hold_s  = $urandom_range(0, 1);
       hold_r  = $urandom_range(0, 2) == 0;
+      hold_e  = $urandom_range(0, 3) == 0;
       drive_errors(valid, reports);
     end
     clear_errors();
@@ -1415,6 +1422,7 @@ module tb_cs_csr_env
     ecc_dbe = '0;
     hold_s  = 1'b0;
     hold_r  = 1'b0;
+    hold_e  = 1'b0;
     idle(10);
     check_counters("random reports");
     drain_log("random reports");

@@ -29,6 +29,7 @@ package tb_cs_csr_pkg;
   localparam logic [11:0] REG_DBE_SEND = 12'h09C;
   localparam logic [11:0] REG_HOLD_S = 12'h0A8;
   localparam logic [11:0] REG_HOLD_R = 12'h0AC;
+  localparam logic [11:0] REG_HOLD_E = 12'h0B0;
   localparam logic [11:0] REG_STAGED = 12'h200;
   localparam logic [11:0] REG_ACTIVE = 12'h300;
   localparam logic [11:0] REG_ERR_COUNT = 12'h400;
@@ -57,7 +58,7 @@ package tb_cs_csr_pkg;
     endcase
     if (offset >= 12'h040 && offset <= 12'h068) return ACCESS_RO;
     if (offset >= 12'h070 && offset <= 12'h084) return ACCESS_RO;
-    if (offset >= 12'h090 && offset <= 12'h0AC) return ACCESS_RO;
+    if (offset >= 12'h090 && offset <= 12'h0B0) return ACCESS_RO;
     if (offset >= 12'h200 && offset <= 12'h27C) return ACCESS_RW;
     if (offset >= 12'h300 && offset <= 12'h37C) return ACCESS_RO;
     if (offset >= 12'h400 && offset <= 12'h57C) return ACCESS_RO;
