@@ -47,7 +47,9 @@ Row monitors           Match every S-lane and R-lane issue against the events
                        whenever it is read.
 Checkers               Credit protocol (no credit in reset or init, never more
                        than ``queue_depth`` held), AXI response hold, outputs
-                       known out of reset.
+                       known out of reset. They sit in the pin interface
+                       ``cs_dut_if``, so the RTL and the netlist get the same
+                       checks.
 Watchdog               Ends a test that runs past its cycle budget. It is the
                        only time-out.
 =====================  ==========================================================

@@ -1,5 +1,5 @@
 // AXI4-Lite slave-side rules of the block
-module cs_tb_axi_check (
+interface cs_tb_axi_check (
     input logic        clk,
     input logic        rst_n,
     input logic        bvalid,
@@ -26,4 +26,4 @@ module cs_tb_axi_check (
   b_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(bvalid) && !$isunknown(rvalid));
 
-endmodule
+endinterface

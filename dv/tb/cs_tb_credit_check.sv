@@ -1,5 +1,5 @@
 // Credit protocol of one input channel, seen from the source
-module cs_tb_credit_check #(
+interface cs_tb_credit_check #(
     parameter int unsigned DEPTH = 4
 ) (
     input logic clk,
@@ -28,4 +28,4 @@ module cs_tb_credit_check #(
   credits_within_depth :
   assert property (@(posedge clk) disable iff (!rst_n) held + 32'(credit) <= DEPTH);
 
-endmodule
+endinterface

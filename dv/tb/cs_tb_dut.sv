@@ -1,4 +1,4 @@
-// One cs_top on the testbench interfaces, with its observation points and checkers
+// One cs_top on the testbench interfaces, with its observation points
 module cs_tb_dut
   import cs_pkg::*;
 #(
@@ -65,89 +65,5 @@ module cs_tb_dut
   assign obs.r_wb_row = u_dut.u_rxest.wb_row_o;
   assign obs.quiesce_req = u_dut.u_evq.quiesce_req_i;
   assign obs.quiesce_ack = u_dut.u_evq.quiesce_ack_o;
-
-  // Credit protocol on every channel
-  cs_tb_credit_check #(
-      .DEPTH(CFG.queue_depth)
-  ) u_send_credit (
-      .clk      (pins.clk),
-      .rst_n    (pins.rst_n),
-      .init_done(pins.init_done),
-      .valid    (pins.send_valid),
-      .credit   (pins.send_credit)
-  );
-
-  cs_tb_credit_check #(
-      .DEPTH(CFG.queue_depth)
-  ) u_fb_credit (
-      .clk      (pins.clk),
-      .rst_n    (pins.rst_n),
-      .init_done(pins.init_done),
-      .valid    (pins.fb_valid),
-      .credit   (pins.fb_credit)
-  );
-
-  cs_tb_credit_check #(
-      .DEPTH(CFG.queue_depth)
-  ) u_rx_credit (
-      .clk      (pins.clk),
-      .rst_n    (pins.rst_n),
-      .init_done(pins.init_done),
-      .valid    (pins.rx_valid),
-      .credit   (pins.rx_credit)
-  );
-
-  cs_tb_credit_check #(
-      .DEPTH(CFG.queue_depth)
-  ) u_egr_credit (
-      .clk      (pins.clk),
-      .rst_n    (pins.rst_n),
-      .init_done(pins.init_done),
-      .valid    (pins.egr_valid),
-      .credit   (pins.egr_credit)
-  );
-
-  cs_tb_axi_check u_axi_check (
-      .clk   (pins.clk),
-      .rst_n (pins.rst_n),
-      .bvalid(pins.bvalid),
-      .bready(pins.bready),
-      .bresp (pins.bresp),
-      .rvalid(pins.rvalid),
-      .rready(pins.rready),
-      .rdata (pins.rdata),
-      .rresp (pins.rresp)
-  );
-
-  // Outputs are known once out of reset
-  outputs_known :
-  assert property (@(posedge pins.clk) disable iff (!pins.rst_n) !$isunknown(
-      {
-        pins.init_done,
-        pins.send_credit,
-        pins.fb_credit,
-        pins.rx_credit,
-        pins.egr_credit,
-        pins.send_rsp_valid,
-        pins.fb_out_valid,
-        pins.egr_rsp_valid,
-        pins.irq
-      }
-  ));
-
-  send_rsp_known :
-  assert property (@(posedge pins.clk) disable iff (!pins.rst_n) pins.send_rsp_valid |-> !$isunknown(
-      pins.send_rsp
-  ));
-
-  fb_out_known :
-  assert property (@(posedge pins.clk) disable iff (!pins.rst_n) pins.fb_out_valid |-> !$isunknown(
-      pins.fb_out
-  ));
-
-  egr_rsp_known :
-  assert property (@(posedge pins.clk) disable iff (!pins.rst_n) pins.egr_rsp_valid |-> !$isunknown(
-      pins.egr_rsp
-  ));
 
 endmodule
