@@ -71,9 +71,14 @@ never decrease (across rejoins and moves too), egress_rsp has the mark
 ``cap8_out`` the MIN stamp, and exactly ``queue_depth`` initial credits arrive
 on every channel.
 
-The first-hop mark follows the ``MARK_LAG`` rule exactly. The scoreboard
-keeps the model's port marks after the egress events of each cycle and hands
-the marks of two cycles before a send's acceptance to ``model.send()``.
+The scoreboard predicts the issue cycle of every egress_obs from the rule of
+the E queue: observations issue in acceptance order, at most one per cycle,
+and one is held a cycle when the observation that issued in the cycle before
+has the same port. Its egress_rsp is due ``E_LATENCY`` - 1 cycles after that
+issue, which is ``E_LATENCY`` cycles after acceptance when nothing waits. The
+held cycles are summed as the expected ``HOLD_E``. A send sees the marks of
+the observations that issued before the cycle of its acceptance, which is
+the ``MARK_LAG`` rule when no observation is held.
 
 Beyond the bit-exact compare, every paced ``ST_OK`` send whose deadline is not
 set by the per-flow clamp has its wait checked against the model's exact
@@ -83,10 +88,10 @@ ece checked to be within 1 LSB of the model's exact ``32 * A / elapsed``.
 
 A test passes when no check failed, every send_req got its send_rsp within
 64 cycles, every fb_out came within 15 cycles of its rx_pkt's issue to the R
-lane and within 64 of its acceptance, every egress_rsp came exactly
-``E_LATENCY`` cycles after its egress_obs, nothing is left unanswered after
-the drain, and every error counter equals the count of errors the model
-raised.
+lane and within 64 of its acceptance, every egress_rsp came in order in the
+cycle predicted above and within 64 of its acceptance, nothing is left
+unanswered after the drain, and every error counter equals the count of
+errors the model raised.
 
 Commands and traffic
 ~~~~~~~~~~~~~~~~~~~~

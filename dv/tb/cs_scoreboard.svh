@@ -5,15 +5,49 @@ class cs_scoreboard;
   cs_model model;
   longint unsigned cycle;
 
+  // An egress_rsp due, with the cycles of acceptance and issue
+  typedef struct {
+    cs_egr_exp_t     exp;
+    longint unsigned accepted;
+    longint unsigned issued;
+  } egr_due_t;
+
+  // A port mark that the send lane sees from the cycle after its observation issues
+  typedef struct {
+    longint unsigned   issued;
+    logic [PORT_W-1:0] port;
+    logic [ECN_W-1:0]  mark;
+    logic [T_W-1:0]    t_ns;
+  } mark_update_t;
+
+  typedef struct {
+    longint unsigned   accepted;
+    longint unsigned   answered;
+    logic [PORT_W-1:0] port;
+  } egr_answer_t;
+
   // Answers still due
   cs_send_exp_t send_exp[$];
   cs_fb_exp_t fb_exp[$];
-  cs_egr_exp_t egr_exp[$];
+  egr_due_t egr_exp[$];
   cs_cmd_exp_t cmd_exp[$];
 
-  // Port marks after the egress events of each of the last four cycles
-  cs_mark_vec_t mark_hist[4];
-  logic [NUM_PORT_MAX-1:0][T_W-1:0] mark_t_hist[4];
+  // E-lane issue as the egress rule predicts it. An observation issues in
+  // acceptance order, at most one per cycle, and is held one cycle when the
+  // observation that issued in the cycle before has the same port.
+  bit egr_any_issued;
+  longint unsigned egr_last_issue;
+  logic [PORT_W-1:0] egr_last_port;
+  longint unsigned egr_holds;
+
+  // Every egress_rsp seen, kept while a test asks for it
+  bit keep_egr_answers;
+  egr_answer_t egr_answers[$];
+
+  // Port marks as the send lane sees them
+  mark_update_t mark_due[$];
+  cs_mark_vec_t mark_seen;
+  logic [NUM_PORT_MAX-1:0][T_W-1:0] mark_t_seen;
 
   // Errors raised by the model
   int unsigned err_taken;
@@ -50,6 +84,8 @@ class cs_scoreboard;
   longint unsigned n_egress;
   longint unsigned n_egr_rsp;
   longint unsigned n_egr_stamped;
+  longint unsigned n_egr_waited;
+  longint unsigned max_egr_latency;
   longint unsigned n_wb_checked;
   longint unsigned n_scrub;
   longint unsigned n_marked_send;
@@ -86,7 +122,14 @@ class cs_scoreboard;
     err_log.delete();
     err_taken = model.err_q.size();
     foreach (err_count[s, c]) err_count[s][c] = 0;
-    for (int i = 0; i < 4; i++) record_marks(i);
+    egr_any_issued = 0;
+    egr_last_issue = 0;
+    egr_last_port = '0;
+    egr_holds = 0;
+    keep_egr_answers = 0;
+    egr_answers.delete();
+    mark_due.delete();
+    for (int p = 0; p < NUM_PORT_MAX; p++) model.port_mark(p, mark_seen[p], mark_t_seen[p]);
     n_send = 0;
     n_send_ok = 0;
     n_wait_checked = 0;
@@ -97,6 +140,8 @@ class cs_scoreboard;
     n_egress = 0;
     n_egr_rsp = 0;
     n_egr_stamped = 0;
+    n_egr_waited = 0;
+    max_egr_latency = 0;
     n_wb_checked = 0;
     n_scrub = 0;
     n_marked_send = 0;
@@ -107,8 +152,13 @@ class cs_scoreboard;
     max_ece_error = 0.0;
   endfunction
 
-  function void record_marks(int unsigned slot);
-    for (int p = 0; p < NUM_PORT_MAX; p++) model.port_mark(p, mark_hist[slot][p], mark_t_hist[slot][p]);
+  // Marks of the observations that issued before this cycle
+  function void update_marks();
+    while (mark_due.size() > 0 && mark_due[0].issued < cycle) begin
+      mark_seen[mark_due[0].port] = mark_due[0].mark;
+      mark_t_seen[mark_due[0].port] = mark_due[0].t_ns;
+      void'(mark_due.pop_front());
+    end
   endfunction
 
   // New model errors, and whether one of them is an acceptance check of the given source
@@ -199,12 +249,11 @@ class cs_scoreboard;
     cs_send_rsp_t rsp;
     logic [T_W-1:0] last_deadline;
     cs_mode_e mode;
-    int unsigned slot;
     n_send++;
-    slot = (cycle + 2) % 4;  // the slot of cycle - 2
     last_deadline = (req.flow < cfg.num_flow) ? model.frow(req.flow).last_deadline : '0;
     note_row(req.ctx);
-    rsp = model.send(req, mark_hist[slot], mark_t_hist[slot]);
+    update_marks();
+    rsp = model.send(req, mark_seen, mark_t_seen);
     void'(take_errors(SRC_SEND));
     mode = (req.ctx < cfg.num_ctx) ? model.srow(req.ctx).cfg.mode : MODE_NOP;
     exp.rsp = rsp;
@@ -362,20 +411,39 @@ class cs_scoreboard;
   endfunction
 
   function void accept_egress(cs_egress_obs_t obs);
-    cs_egr_exp_t exp;
+    egr_due_t due;
+    mark_update_t update;
+    longint unsigned issue;
     n_egress++;
-    exp.obs = obs;
-    exp.mark_en = model.mark_en[obs.port];
-    exp.q_shift = model.active.q_shift;
-    if (model.egress(obs, exp.rsp)) begin
-      exp.cycle = cycle + E_LATENCY;
-      egr_exp.push_back(exp);
+    due.exp.obs = obs;
+    due.exp.mark_en = model.mark_en[obs.port];
+    due.exp.q_shift = model.active.q_shift;
+    if (model.egress(obs, due.exp.rsp)) begin
+      issue = cycle + 1;
+      if (egr_any_issued && egr_last_issue >= issue) issue = egr_last_issue + 1;
+      if (egr_any_issued && egr_last_issue + 1 == issue && egr_last_port == obs.port) begin
+        issue++;
+        egr_holds++;
+      end
+      egr_any_issued = 1;
+      egr_last_issue = issue;
+      egr_last_port = obs.port;
+      if (issue != cycle + 1) n_egr_waited++;
+
+      // egress_rsp follows the issue by E_LATENCY - 1
+      due.accepted = cycle;
+      due.issued = issue;
+      due.exp.cycle = issue + E_LATENCY - 1;
+      egr_exp.push_back(due);
+      update.issued = issue;
+      update.port = obs.port;
+      model.port_mark(32'(obs.port), update.mark, update.t_ns);
+      mark_due.push_back(update);
     end
     void'(take_errors(SRC_EGRESS));
   endfunction
 
   function void end_cycle();
-    record_marks(cycle % 4);
     void'(take_errors(SRC_SEND));
   endfunction
 
@@ -546,29 +614,36 @@ class cs_scoreboard;
                          exp.ece_exact, exp.cycle));
   endfunction
 
+  // In acceptance order, in the cycle that the predicted issue gives. An
+  // answer that comes early is taken as the next one, so one timing fault
+  // gives one error.
   function void check_egr_rsp(bit valid, cs_egress_rsp_t rsp);
+    egr_due_t head;
     cs_egr_exp_t exp;
-    bit due;
-    due = egr_exp.size() > 0 && egr_exp[0].cycle <= cycle;
-    if (due && egr_exp[0].cycle < cycle) begin
-      tb_error($sformatf("egress_rsp due in cycle %0d missing", egr_exp[0].cycle));
+    longint unsigned latency;
+    while (egr_exp.size() > 0 && (egr_exp[0].exp.cycle < cycle
+                                  || (egr_exp[0].exp.cycle == cycle && !valid))) begin
+      tb_error($sformatf("egress_rsp due in cycle %0d missing (port %0d, accepted in cycle %0d)",
+                         egr_exp[0].exp.cycle, egr_exp[0].exp.rsp.port, egr_exp[0].accepted));
       void'(egr_exp.pop_front());
-      due = egr_exp.size() > 0 && egr_exp[0].cycle == cycle;
     end
-    if (!valid) begin
-      if (due) begin
-        tb_error($sformatf("egress_rsp due in cycle %0d missing (port %0d)", cycle,
-                           egr_exp[0].rsp.port));
-        void'(egr_exp.pop_front());
-      end
+    if (!valid) return;
+    if (egr_exp.size() == 0) begin
+      tb_error($sformatf("egress_rsp with none due: %s", egr_rsp_text(rsp)));
       return;
     end
-    if (!due) begin
-      tb_error($sformatf("egress_rsp with none due: %p", rsp));
-      return;
-    end
-    exp = egr_exp.pop_front();
+    head = egr_exp.pop_front();
+    exp = head.exp;
+    latency = cycle - head.accepted;
+    if (keep_egr_answers) egr_answers.push_back('{head.accepted, cycle, rsp.port});
+    if (exp.cycle != cycle)
+      tb_error($sformatf("egress_rsp in cycle %0d, %0d cycles after its egress_obs, due in cycle %0d after the issue in cycle %0d (port %0d)",
+                         cycle, latency, exp.cycle, head.issued, exp.rsp.port));
     n_egr_rsp++;
+    if (latency > max_egr_latency) max_egr_latency = latency;
+    if (latency < E_LATENCY || latency > 64)
+      tb_error($sformatf("egress_rsp %0d cycles after its egress_obs, outside %0d to 64", latency,
+                         E_LATENCY));
     if (exp.rsp.cap8 != 0) n_egr_stamped++;
     if (rsp !== exp.rsp)
       tb_error($sformatf("egress_rsp mismatch in cycle %0d: expected %s, seen %s", cycle,
@@ -607,6 +682,11 @@ class cs_scoreboard;
       tb_error($sformatf("fb_out for the rx_pkt accepted in cycle %0d missing after 64 cycles",
                          fb_exp[0].cycle));
       void'(fb_exp.pop_front());
+    end
+    if (egr_exp.size() > 0 && cycle - egr_exp[0].accepted > 64) begin
+      tb_error($sformatf("egress_rsp for the egress_obs accepted in cycle %0d missing after 64 cycles",
+                         egr_exp[0].accepted));
+      void'(egr_exp.pop_front());
     end
   endfunction
 
@@ -777,7 +857,7 @@ class cs_scoreboard;
     foreach (fb_exp[i])
       tb_error($sformatf("fb_out for the rx_pkt accepted in cycle %0d never came", fb_exp[i].cycle));
     foreach (egr_exp[i])
-      tb_error($sformatf("egress_rsp due in cycle %0d never came", egr_exp[i].cycle));
+      tb_error($sformatf("egress_rsp due in cycle %0d never came", egr_exp[i].exp.cycle));
     foreach (s_wb_exp[i])
       if (s_wb_exp[i].op != SOP_SCRUB)
         tb_error($sformatf("sender row write-back due in cycle %0d never came", s_wb_exp[i].cycle));
@@ -792,6 +872,8 @@ class cs_scoreboard;
              n_egress, n_egr_rsp, n_egr_stamped, n_wb_checked, n_scrub);
     $display("scoreboard: latency send max %0d, fb_out max %0d cycles, %0d receiver rows checked",
              max_send_latency, max_fb_latency, n_r_wb_checked);
+    $display("scoreboard: egress_rsp latency max %0d cycles, %0d observations waited, %0d held cycles",
+             max_egr_latency, n_egr_waited, egr_holds);
   endfunction
 
 endclass
