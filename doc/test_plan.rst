@@ -170,6 +170,30 @@ in the requirements.
        one nanosecond older.
      - Findings 4 and 14
      - Written
+   * - ``egress_same_port``
+     - Observations of one port in consecutive cycles: a pair, three in a row,
+       a pair followed by another port, two pairs of two ports and a pair
+       followed by a one-cycle gap, each against latencies worked out from the
+       rule. One port every second cycle, never held. 64 back to back at the
+       full credit rate (63 held cycles, an answer every second cycle) and
+       48 in compressed time with a fold at each. ``HOLD_E`` after every
+       phase.
+     - E queue hold, ``HOLD_E``, credits of a held queue
+     - Written
+   * - ``egress_alternate``
+     - Two ports alternating, from directed cycles and at the full credit
+       rate, every port in turn, and two ports alternating with a fold at each
+       observation. Every answer ``E_LATENCY`` cycles after its observation,
+       one per cycle, and ``HOLD_E`` unchanged.
+     - E queue hold (none)
+     - Written
+   * - ``egress_fold``
+     - Pairs of two busy ports at the full credit rate with every pair in a
+       new fold (48 held cycles, windows closing), 400 observations of three
+       ports with steps on both sides of the fold spacing and empty queues,
+       and one port back to back after a gap past the estimator staleness.
+     - E queue hold with the capacity estimator
+     - Written
    * - ``cmd_order``
      - CTX_CLOSE, CTX_OPEN and FLOW_JOIN with the context's events in flight
        and other traffic going on, a flow moved with its sends in flight, a

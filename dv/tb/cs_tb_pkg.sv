@@ -59,6 +59,10 @@ package cs_tb_pkg;
   `include "cs_test_rtt_fair.svh"
   `include "cs_test_slope.svh"
   `include "cs_test_stale_tag.svh"
+  `include "cs_test_egress_base.svh"
+  `include "cs_test_egress_same_port.svh"
+  `include "cs_test_egress_alternate.svh"
+  `include "cs_test_egress_fold.svh"
   `include "cs_test_list.svh"
 
 endpackage

@@ -44,6 +44,9 @@ function automatic cs_test cs_test_create(string name);
   cs_test_param_load_live param_load_live;
   cs_test_rate_max rate_max;
   cs_test_quiesce_edge quiesce_edge;
+  cs_test_egress_same_port egress_same_port;
+  cs_test_egress_alternate egress_alternate;
+  cs_test_egress_fold egress_fold;
   case (name)
     "smoke_send": begin
       smoke_send = new;
@@ -220,6 +223,18 @@ function automatic cs_test cs_test_create(string name);
     "quiesce_edge": begin
       quiesce_edge = new;
       return quiesce_edge;
+    end
+    "egress_same_port": begin
+      egress_same_port = new;
+      return egress_same_port;
+    end
+    "egress_alternate": begin
+      egress_alternate = new;
+      return egress_alternate;
+    end
+    "egress_fold": begin
+      egress_fold = new;
+      return egress_fold;
     end
     default: return null;
   endcase
