@@ -166,8 +166,8 @@ in the requirements.
      - Written
    * - ``mark_lag``
      - egress_obs and send_req to its port from two cycles before to four
-       after, marks changing every cycle, a mark exactly ``fb_floor`` old and
-       one nanosecond older.
+       after, a mark changing every second cycle under a send in every cycle,
+       a mark exactly ``fb_floor`` old and one nanosecond older.
      - Findings 4 and 14
      - Written
    * - ``egress_same_port``

@@ -37,12 +37,13 @@ class cs_test_mark_lag extends cs_test;
         settle();
       end
 
-    // Marks changing every cycle while sends follow every cycle
+    // A mark changing every second cycle, as often as one port may issue,
+    // while sends follow every cycle
     at = soon(6);
-    for (int i = 0; i < 12; i++) begin
+    for (int i = 0; i < 24; i++) begin
       t_send += 64'd1_000;
       t_egr += 64'd1_000;
-      env.egress(4, 8 * i, 48'(2000 + i), 0, 0, t_egr, at + 64'(i));
+      if (i % 2 == 0) env.egress(4, 4 * i, 48'(2000 + i), 0, 0, t_egr, at + 64'(i));
       env.send(20, 300, 200, t_send, at + 64'(i));
     end
     settle();
