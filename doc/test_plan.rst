@@ -176,9 +176,10 @@ in the requirements.
        followed by a one-cycle gap, each against latencies worked out from the
        rule. One port every second cycle, never held. 64 back to back at the
        full credit rate (63 held cycles, an answer every second cycle) and
-       48 in compressed time with a fold at each. ``HOLD_E`` after every
-       phase.
-     - E queue hold, ``HOLD_E``, credits of a held queue
+       48 in compressed time with a fold at each. A send every cycle while
+       its port is observed back to back, so that the first-hop marks of held
+       observations arrive late. ``HOLD_E`` after every phase.
+     - E queue hold, ``HOLD_E``, credits of a held queue, mark visibility
      - Written
    * - ``egress_alternate``
      - Two ports alternating, from directed cycles and at the full credit

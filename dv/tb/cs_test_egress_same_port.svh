@@ -7,6 +7,8 @@ class cs_test_egress_same_port extends cs_test_egress_base;
 
   virtual task body();
     longint unsigned at;
+    longint unsigned marked;
+    logic [T_W-1:0] t_send;
     start();
 
     // Two of one port: the second is held once and answered a cycle late
@@ -75,6 +77,25 @@ class cs_test_egress_same_port extends cs_test_egress_base;
     for (int i = 0; i < 48; i++) observe(6, $urandom_range(1, 3), 1500 * 1000, 1_100_000);
     end_phase("back to back, folds", 47);
     check_spacing("back to back, folds", 48, 2);
+
+    // A send every cycle while its port is observed back to back. Each send
+    // sees the marks of the observations issued before its own cycle, so the
+    // marks of held observations arrive late.
+    open_ok(40, MODE_MBECN, 2);
+    join_ok(40, 400);
+    settle();
+    begin_phase();
+    marked = env.sb.n_marked_send;
+    at = soon(6);
+    t_send = t;
+    observe(2, 200, 1500, 100, at);
+    for (int i = 1; i < 16; i++) observe(2, 16 * i + 8, 1500, 100);
+    for (int i = 0; i < 48; i++) begin
+      t_send += 64'd1_000;
+      env.send(40, 400, 200, t_send, at + 64'(i));
+    end
+    end_phase("sends behind held observations", 15);
+    if (env.sb.n_marked_send == marked) tb_error("no send carried a first-hop mark");
   endtask
 
 endclass
