@@ -40,9 +40,10 @@ E         egress_obs                                 port estimators in flops
 =========  ===================================================================
 Unit       Job
 =========  ===================================================================
-cs_evq     Credit queues, timestamp regression check, first-hop mark sampling,
-           lane issue in acceptance order, the same-context issue hold,
-           command and scrub slots, quiesce for PARAM_LOAD.
+cs_evq     Arrival registers, credit queues, timestamp regression check,
+           first-hop mark sampling, lane issue in acceptance order, the
+           same-context issue hold, the same-port hold of the E lane, command
+           and scrub slots, quiesce for PARAM_LOAD.
 cs_ctxmem  Sender, flow and receiver RAMs, SECDED, init sweep, scrubber, read
            bypass of retired writes, match flags, retired-row history.
 cs_rate    Signal recording and the control step of the rate law.
@@ -157,7 +158,9 @@ S lane
 =====  ==========  =================================================================
 Stage  Unit        Work
 =====  ==========  =================================================================
-0      cs_ctxmem   read address of the sender and flow rows
+acc.   cs_evq      transfer and port marks registered (the acceptance cycle)
+0      cs_evq,     checks, first-hop marks and hold of an event that issues from
+       cs_ctxmem   its arrival register; read address of the sender and flow rows
 1-2    cs_ctxmem   RAM
 3      cs_ctxmem   SECDED correct, bypass of retired writes, match flags
 4      cs_rate     record signals and capacity, seed, step decision, ages
@@ -178,9 +181,11 @@ Stage  Unit        Work
 18     cs_pacer    send_rsp register, flow row written back
 =====  ==========  =================================================================
 
-A send_req presented on the port in cycle c is written into its queue at the
-end of cycle c and can issue in cycle c+1. Its send_rsp is valid in cycle
-c+1+18 = c+19 when the queue is empty, inside the 20-cycle budget.
+A send_req presented on the port in cycle c is registered at the end of cycle
+c and checked in c+1. With nothing of the S lane queued ahead of it, it issues
+in c+1 from that register, and otherwise it is written into its queue. Its
+send_rsp is valid in cycle c+1+18 = c+19 when the queue is empty, inside the
+20-cycle budget. The R lane takes an rx_pkt the same way.
 
 R lane and E lane
 ~~~~~~~~~~~~~~~~~
@@ -193,24 +198,7 @@ egress_obs is answered exactly ``E_LATENCY`` - 1 cycles after its issue,
 which is ``E_LATENCY`` cycles after its acceptance when cs_evq does not hold
 it. Each per-port state has a home stage and is read one stage ahead:
 
-=====  ==========================================================================
-Stage  Work
-=====  ==========================================================================
--1     (acceptance) window read ahead, bypass of the stage-1 write
-0      mark, port mark written, window tests from the read alone
-1      window home, drain rate started (stages 1 to 6)
-6      estimate read ahead, bypass of the stage-8 write
-7      estimate home
-8      code home, response formed
-9      egress_rsp register
-=====  ==========================================================================
-
-cs_evq issues egress observations in acceptance order, at most one per cycle,
-and holds one for a cycle when its port equals the port of the observation
-issued in the cycle before. Two observations of one port therefore reach the
-lane at least two cycles apart, so each read ahead needs only the bypass of
-the next stage's write (:doc:`egress_lane`).
-
+=====  ===================================================================
 Row layouts
 -----------
 

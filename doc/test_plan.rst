@@ -47,7 +47,9 @@ Row monitors           Match every S-lane and R-lane issue against the events
                        whenever it is read.
 Checkers               Credit protocol (no credit in reset or init, never more
                        than ``queue_depth`` held), AXI response hold, outputs
-                       known out of reset.
+                       known out of reset. They sit in the pin interface
+                       ``cs_dut_if``, so the RTL and the netlist get the same
+                       checks.
 Watchdog               Ends a test that runs past its cycle budget. It is the
                        only time-out.
 =====================  ==========================================================
@@ -69,9 +71,14 @@ never decrease (across rejoins and moves too), egress_rsp has the mark
 ``cap8_out`` the MIN stamp, and exactly ``queue_depth`` initial credits arrive
 on every channel.
 
-The first-hop mark follows the ``MARK_LAG`` rule exactly. The scoreboard
-keeps the model's port marks after the egress events of each cycle and hands
-the marks of two cycles before a send's acceptance to ``model.send()``.
+The scoreboard predicts the issue cycle of every egress_obs from the rule of
+the E queue: observations issue in acceptance order, at most one per cycle,
+and one is held a cycle when the observation that issued in the cycle before
+has the same port. Its egress_rsp is due ``E_LATENCY`` - 1 cycles after that
+issue, which is ``E_LATENCY`` cycles after acceptance when nothing waits. The
+held cycles are summed as the expected ``HOLD_E``. A send sees the marks of
+the observations that issued before the cycle of its acceptance, which is
+the ``MARK_LAG`` rule when no observation is held.
 
 Beyond the bit-exact compare, every paced ``ST_OK`` send whose deadline is not
 set by the per-flow clamp has its wait checked against the model's exact
@@ -81,10 +88,10 @@ ece checked to be within 1 LSB of the model's exact ``32 * A / elapsed``.
 
 A test passes when no check failed, every send_req got its send_rsp within
 64 cycles, every fb_out came within 15 cycles of its rx_pkt's issue to the R
-lane and within 64 of its acceptance, every egress_rsp came exactly
-``E_LATENCY`` cycles after its egress_obs, nothing is left unanswered after
-the drain, and every error counter equals the count of errors the model
-raised.
+lane and within 64 of its acceptance, every egress_rsp came in order in the
+cycle predicted above and within 64 of its acceptance, nothing is left
+unanswered after the drain, and every error counter equals the count of
+errors the model raised.
 
 Commands and traffic
 ~~~~~~~~~~~~~~~~~~~~
@@ -159,9 +166,34 @@ in the requirements.
      - Written
    * - ``mark_lag``
      - egress_obs and send_req to its port from two cycles before to four
-       after, marks changing every cycle, a mark exactly ``fb_floor`` old and
-       one nanosecond older.
+       after, a mark changing every second cycle under a send in every cycle,
+       a mark exactly ``fb_floor`` old and one nanosecond older.
      - Findings 4 and 14
+     - Written
+   * - ``egress_same_port``
+     - Observations of one port in consecutive cycles: a pair, three in a row,
+       a pair followed by another port, two pairs of two ports and a pair
+       followed by a one-cycle gap, each against latencies worked out from the
+       rule. One port every second cycle, never held. 64 back to back at the
+       full credit rate (63 held cycles, an answer every second cycle) and
+       48 in compressed time with a fold at each. A send every cycle while
+       its port is observed back to back, so that the first-hop marks of held
+       observations arrive late. ``HOLD_E`` after every phase.
+     - E queue hold, ``HOLD_E``, credits of a held queue, mark visibility
+     - Written
+   * - ``egress_alternate``
+     - Two ports alternating, from directed cycles and at the full credit
+       rate, every port in turn, and two ports alternating with a fold at each
+       observation. Every answer ``E_LATENCY`` cycles after its observation,
+       one per cycle, and ``HOLD_E`` unchanged.
+     - E queue hold (none)
+     - Written
+   * - ``egress_fold``
+     - Pairs of two busy ports at the full credit rate with every pair in a
+       new fold (48 held cycles, windows closing), 400 observations of three
+       ports with steps on both sides of the fold spacing and empty queues,
+       and one port back to back after a gap past the estimator staleness.
+     - E queue hold with the capacity estimator
      - Written
    * - ``cmd_order``
      - CTX_CLOSE, CTX_OPEN and FLOW_JOIN with the context's events in flight

@@ -57,6 +57,9 @@ function automatic cs_test cs_test_create(string name);
   cs_test_review_hold_top review_hold_top;
   cs_test_review_distance review_distance;
   cs_test_review_mark_load review_mark_load;
+  cs_test_egress_same_port egress_same_port;
+  cs_test_egress_alternate egress_alternate;
+  cs_test_egress_fold egress_fold;
   case (name)
     "smoke_send": begin
       smoke_send = new;
@@ -253,6 +256,17 @@ function automatic cs_test cs_test_create(string name);
     "review_mark_load": begin
       review_mark_load = new;
       return review_mark_load;
+    "egress_same_port": begin
+      egress_same_port = new;
+      return egress_same_port;
+    end
+    "egress_alternate": begin
+      egress_alternate = new;
+      return egress_alternate;
+    end
+    "egress_fold": begin
+      egress_fold = new;
+      return egress_fold;
     end
     default: return null;
   endcase
