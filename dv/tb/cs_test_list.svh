@@ -256,6 +256,7 @@ function automatic cs_test cs_test_create(string name);
     "review_mark_load": begin
       review_mark_load = new;
       return review_mark_load;
+    end
     "egress_same_port": begin
       egress_same_port = new;
       return egress_same_port;
