@@ -259,16 +259,46 @@ covers the row, or says that none does yet.
        t_ns = 2^64 - 1, accepted two cycles apart. The threshold of the first,
        t_ns plus the spacing saturated at 2^64 - 1, is reached by the second,
        so the issue hold of the specification holds it for 2 cycles (S lane)
-       or 5 (R lane). The block holds it for none, and cs_evq's assertion that
+       or 5 (R lane). The block held it for none, and cs_evq's assertion that
        the hold decided a cycle ahead equals the compare with the window
-       fails. One and three cycles apart the block holds for 0 and 1 cycles
-       (S) where the rule gives 3 and 1. The decision ahead is a difference,
-       ``t_ns - t_issue >= spacing``, which does not saturate, and the window
-       holds saturated thresholds.
+       failed. One cycle apart it held none where the rule gives 3 and 6. The
+       decision ahead was a difference, ``t_ns - t_issue >= spacing``, which
+       does not saturate, while the window held saturated thresholds.
      - Low
-     - Open. The hold is not needed there, because no control step or resize
-       can follow within one spacing, so only ``HOLD_S``, ``HOLD_R`` and the
-       issue cycle differ from the rule. Both compares must follow one rule:
-       either the window also tests the difference and the specification
-       drops the saturation, or the decision ahead saturates as well.
-     - ``review_hold_top`` (fails on the merged RTL, listed as known).
+     - The hold is not needed there, because no control step or resize can
+       follow within one spacing, so only ``HOLD_S``, ``HOLD_R``, the issue
+       cycle and the assertion showed it. In the re-timed cs_evq both
+       compares follow the saturated threshold, and the pairs are held as the
+       rule says.
+     - ``review_hold_top``.
+   * - 29
+     - Four egress_obs of port 2 presented in cycles 10 to 13. With the
+       E-lane hold they issue in 11, 13, 15 and 17, but the queues and
+       answer_bound proofs, and their SVA twins that run in every top-level
+       test, still require every egress_obs to issue in the cycle after its
+       acceptance, and both twins fail in the second cycle of the burst.
+     - Medium
+     - Open. The recount with the hold: at most three observations wait
+       ahead of one, each issues at most two cycles after the one before,
+       so an egress_obs issues at most 2 * ``queue_depth`` = 8 cycles after
+       acceptance and is answered within 17, far inside 64. The properties
+       and the answer-bound section of the proofs' README must state that
+       bound and the spacing instead of the next-cycle issue.
+     - ``review_e_lane`` (the two twins fail on the merged RTL, listed as
+       known).
+   * - 30
+     - Observations of ports 2, 2 and 3 presented in cycles 10, 11 and 12.
+       The specification's E-lane text answers an observation that is not
+       held ``E_LATENCY`` cycles after acceptance, but the port-3 one is not
+       held and is answered in cycle 23, behind the held one. The egress lane
+       chapter reads a port's window in the acceptance cycle, which for the
+       second port-2 observation is cycle 11, when the first is still in
+       stage 0, so built as written it would miss the first one's window.
+     - Document gap
+     - The specification and the egress lane chapter must say what the event
+       queue chapter says: the answer comes ``E_LATENCY`` cycles after
+       acceptance plus every cycle the observation waits, and the window is
+       read in the cycle before issue, for the next cycle's candidate. The
+       RTL does both.
+     - ``review_e_lane`` (response cycles and estimator results),
+       ``egress_same_port``.

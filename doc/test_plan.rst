@@ -469,11 +469,11 @@ in the requirements.
        acceptances and checks the cycle of every egress_rsp, the count in
        ``HOLD_E`` and the first-hop mark of every send. Four observations of one port back to back, one of
        another port behind them and a send of each port's aggregate in every
-       cycle check the ``MARK_LAG`` rule for held observations. A reset
+       cycle check the interface's mark rule for held observations. A reset
        with held observations queued, then the same port at the first
        credits, must start the count and the spacing afresh.
-     - The E-lane rule, ``MARK_LAG``, reset requirements
-     - Written, fails until cs_evq holds the E lane (listed in the known
+     - The E-lane rule, ``MARK_LAG``, reset requirements, findings 29 and 30
+     - Written, fails on the SVA twins of finding 29 (listed in the known
        issues)
    * - ``review_hold_load``
      - PARAM_LOADs that alternate between the default set and one with
@@ -488,7 +488,7 @@ in the requirements.
        2^64 - 1, one, two and three cycles apart, where the threshold of the
        first saturates.
      - Finding 28
-     - Written, fails (listed in the known issues)
+     - Written
    * - ``review_distance``
      - Two events of one aggregate at every issue distance from 1 to 26
        cycles: sends that both step, feedback before and after a send, two
