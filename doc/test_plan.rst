@@ -464,12 +464,15 @@ in the requirements.
      - Written
    * - ``review_e_lane``
      - Egress observations of one port 1, 2 and 3 cycles apart and of two
-       ports in every order, at full rate and with folds closing windows.
+       ports in every order, at full rate and with folds closing windows, and
+       a regressed observation between two others.
        The test applies the E-lane issue rule of the specification to the
        acceptances and checks the cycle of every egress_rsp, the count in
        ``HOLD_E`` and the first-hop mark of every send. Four observations of one port back to back, one of
        another port behind them and a send of each port's aggregate in every
-       cycle check the interface's mark rule for held observations. A reset
+       cycle check the interface's mark rule for held observations. Bursts
+       of one port spend the held credits during PARAM_LOADs that change
+       ``q_shift`` and must run under the old set. A reset
        with held observations queued, then the same port at the first
        credits, must start the count and the spacing afresh.
      - The E-lane rule, ``MARK_LAG``, reset requirements, findings 29 and 30

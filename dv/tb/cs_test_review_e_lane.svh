@@ -11,6 +11,7 @@ class cs_test_review_e_lane extends cs_test;
 
   // Issue rule of the specification, applied to the observations in acceptance order
   bit have_last;
+  logic [T_W-1:0] last_accepted_t;
   longint unsigned last_issue;
   int unsigned last_port;
   longint unsigned rsp_due[$];
@@ -45,6 +46,7 @@ class cs_test_review_e_lane extends cs_test;
 
   function void clear_rule();
     have_last = 0;
+    last_accepted_t = '0;
     last_issue = 0;
     last_port = 0;
     rsp_due.delete();
@@ -67,6 +69,11 @@ class cs_test_review_e_lane extends cs_test;
     int unsigned port = obs.port;
     longint unsigned issue;
     int unsigned mark;
+
+    // A regressed observation is discarded and never reaches the lane
+    if (obs.t_ns < last_accepted_t) return;
+    last_accepted_t = obs.t_ns;
+
     issue = cycle + 1;
     if (have_last && issue <= last_issue) issue = last_issue + 1;
     if (have_last && port == last_port && issue == last_issue + 1) begin
@@ -77,7 +84,7 @@ class cs_test_review_e_lane extends cs_test;
     have_last = 1;
     last_issue = issue;
     last_port = port;
-    mark = obs.queued >> CS_PARAM_DEFAULT.q_shift;
+    mark = obs.queued >> env.sb.model.active.q_shift;
     mark_issue[port].push_back(issue);
     mark_value[port].push_back(ECN_W'(mark > 255 ? 255 : mark));
     mark_t[port].push_back(obs.t_ns);
@@ -127,7 +134,7 @@ class cs_test_review_e_lane extends cs_test;
     logic [ECN_W-1:0] mark = '0;
     for (int i = mark_issue[port].size() - 1; i >= 0; i--)
       if (mark_issue[port][i] <= cycle - 1) begin
-        if (req.t_ns <= mark_t[port][i] + 64'(CS_PARAM_DEFAULT.fb_floor)) mark = mark_value[port][i];
+        if (req.t_ns <= mark_t[port][i] + 64'(env.sb.model.active.fb_floor)) mark = mark_value[port][i];
         break;
       end
     send_mark.push_back(mark);
@@ -154,6 +161,17 @@ class cs_test_review_e_lane extends cs_test;
     drained[port] += DRAIN_W'($urandom_range(200_000, 20_000));
     env.egress(port, queued[port], drained[port], $urandom_range(30), $urandom_range(255), t, at);
   endfunction
+
+  // Four observations of one port from a cycle shortly after the request rises, spending
+  // the held credits, so that held observations meet the drain
+  task burst_after_request(int unsigned start);
+    @(env.sampled);
+    while (!env.obs.quiesce_req) @(env.sampled);
+    for (int k = 0; k < 4; k++) begin
+      t += 64'd100;
+      env.egress(PORT_A, 40 * (k + 1), drained[PORT_A], 0, 0, t, env.cycle + 64'(start + k));
+    end
+  endtask
 
   task check_hold_count(string where);
     logic [31:0] data;
@@ -205,6 +223,20 @@ class cs_test_review_e_lane extends cs_test;
     settle();
     check_hold_count("two ports");
 
+    // A regressed observation between two others is discarded and holds nothing
+    for (int rep = 0; rep < 3; rep++) begin
+      int unsigned middle = rep == 1 ? PORT_B : PORT_A;
+      int unsigned last = rep == 2 ? PORT_B : PORT_A;
+      at = soon(6);
+      t += 64'd1_000;
+      env.egress(PORT_A, 100, drained[PORT_A], 0, 0, t, at);
+      env.egress(middle, 100, drained[middle], 0, 0, t - 64'd500, at + 1);
+      t += 64'd1_000;
+      env.egress(last, 100, drained[last], 0, 0, t, at + 2);
+      settle();
+    end
+    check_hold_count("regressions");
+
     // Marks of held observations: four of one port back to back, then one of the other
     // port behind them, and a send of either port's aggregate in every cycle
     for (int rep = 0; rep < 4; rep++) begin
@@ -223,6 +255,22 @@ class cs_test_review_e_lane extends cs_test;
       settle();
     end
     check_hold_count("marks");
+
+    // Held observations in a PARAM_LOAD drain run under the old set and its q_shift
+    for (int rep = 0; rep < 8; rep++) begin
+      cs_param_t set = CS_PARAM_DEFAULT;
+      cs_cmd_status_e st;
+      logic [15:0] violations;
+      set.q_shift = 4'(2 + rep % 2);
+      env.write_params(set);
+      fork
+        burst_after_request(1 + rep / 2);
+      join_none
+      env.param_load(st, violations);
+      if (st != CST_OK) tb_error($sformatf("PARAM_LOAD gave %s", st.name()));
+      settle();
+    end
+    check_hold_count("loads");
 
     // Reset with held observations queued, then the same port at the first credits
     for (int rep = 0; rep < 12; rep++) observe(PORT_A);
