@@ -507,6 +507,14 @@ in the requirements.
        after the swap, and their marks must follow the new set.
      - The PARAM_LOAD rule of :doc:`interface`, private parameter copies
      - Written
+   * - ``review_accept``
+     - On all four channels at once, events in consecutive cycles that fail
+       the range, ece and regression checks between good ones: a failed event
+       raises the channel's last time, a regressed one does not lower it, and
+       an equal time passes. Every status, answer and error counter is
+       checked.
+     - Acceptance checks made in the cycle after the transfer
+     - Written
    * - ``rtt_fair``
      - The closed loop of two aggregates at 1 ms and 20 ms RTT through a 10 Mbit/s bottleneck
        for 30 simulated seconds, described below, against the floating-point loop model.

@@ -6,6 +6,7 @@
 `include "cs_test_review_hold_top.svh"
 `include "cs_test_review_distance.svh"
 `include "cs_test_review_mark_load.svh"
+`include "cs_test_review_accept.svh"
 
 function automatic cs_test cs_test_create(string name);
   cs_test_smoke_send smoke_send;
@@ -57,6 +58,7 @@ function automatic cs_test cs_test_create(string name);
   cs_test_review_hold_top review_hold_top;
   cs_test_review_distance review_distance;
   cs_test_review_mark_load review_mark_load;
+  cs_test_review_accept review_accept;
   cs_test_egress_same_port egress_same_port;
   cs_test_egress_alternate egress_alternate;
   cs_test_egress_fold egress_fold;
@@ -268,6 +270,10 @@ function automatic cs_test cs_test_create(string name);
     "egress_fold": begin
       egress_fold = new;
       return egress_fold;
+    end
+    "review_accept": begin
+      review_accept = new;
+      return review_accept;
     end
     default: return null;
   endcase
