@@ -34,12 +34,11 @@ module cs_rxest_resize
   localparam int unsigned NORM_W = 1 << NORM_STEPS;
   localparam int unsigned PRODUCT_W = 2 * HALF_W;
   localparam int unsigned SHIFT_W = 7;
-  localparam int unsigned BIT_W = 3;  // the shift is split into bytes and bits
-  localparam int unsigned BIT_N = 1 << BIT_W;
-  localparam int unsigned BYTE_N = 2 * PRODUCT_W / BIT_N;
   localparam int unsigned TARGET_WIN_W = WIN_W + 2;
   localparam int unsigned SUM_W = TARGET_WIN_W + 1;
   localparam int unsigned LIMIT_W = TARGET_WIN_W + 2;
+  localparam int unsigned SHIFT_LOW = 2 * PRODUCT_W - TARGET_WIN_W - 1;
+  localparam int unsigned SHIFT_N = 2 * PRODUCT_W - SHIFT_LOW;
 
   localparam int unsigned NORM_STAGE = 2;
   localparam int unsigned LIMIT_STAGE = 3;
@@ -186,39 +185,38 @@ module cs_rxest_resize
   end
 
   // Product and its binary point. W_t = product * 2^(e_P - e_B - 31), and
-  // the right shift of product * 2^32 is 63 - e_P + e_B. The shift is
-  // decoded here into a byte and a bit, one-hot, so that the last stage
-  // shifts in two levels. A shift of 64 and more selects no byte.
+  // the right shift of product * 2^32 is s = 63 - e_P + e_B. Both mantissas
+  // are normalized, so the product is 0 or at least 2^30, and every s below
+  // SHIFT_LOW saturates W_t. Only the shifts from SHIFT_LOW to 63 are decoded
+  // one-hot, so that the last stage shifts in one level. A shift of 64 and
+  // more selects nothing.
   logic [SHIFT_W-1:0] shift;
-  logic [ BYTE_N-1:0] shift_byte;
-  logic [  BIT_N-1:0] shift_bit;
+  logic [SHIFT_N-1:0] shift_select;
+  logic               shift_low;
 
   assign shift = SHIFT_W'(numer_zeros_d[PRODUCT_STAGE]) + SHIFT_W'(recip_exp);
+  assign shift_low = shift < SHIFT_W'(SHIFT_LOW);
 
   always_comb begin
-    for (int position = 0; position < BYTE_N; position++) begin
-      shift_byte[position] = shift[SHIFT_W-1:BIT_W] == (SHIFT_W - BIT_W)'(position);
-    end
-    for (int position = 0; position < BIT_N; position++) begin
-      shift_bit[position] = shift[BIT_W-1:0] == BIT_W'(position);
+    for (int position = 0; position < SHIFT_N; position++) begin
+      shift_select[position] = shift == SHIFT_W'(SHIFT_LOW + position);
     end
   end
 
   logic [PRODUCT_W-1:0] product_q;
-  logic [BYTE_N-1:0] shift_byte_q;
-  logic [BIT_N-1:0] shift_bit_q;
+  logic [SHIFT_N-1:0] shift_select_q;
+  logic shift_low_q;
   logic bytes_zero_q;
 
   always_ff @(posedge clk_i) begin
     product_q <= numer_mant_d[PRODUCT_STAGE] * recip_mant;
-    shift_byte_q <= shift_byte;
-    shift_bit_q <= shift_bit;
+    shift_select_q <= shift_select;
+    shift_low_q <= shift_low;
     bytes_zero_q <= recip_zero;
   end
 
   // Quarter step and clamp
   logic [2*PRODUCT_W-1:0] widened;
-  logic [2*PRODUCT_W-1:0] bit_aligned;
   logic [2*PRODUCT_W-1:0] aligned;
   logic [TARGET_WIN_W-1:0] target_win;
   logic saturated;
@@ -226,13 +224,9 @@ module cs_rxest_resize
 
   always_comb begin
     widened = {product_q, PRODUCT_W'(0)};
-    bit_aligned = '0;
-    for (int position = 0; position < BIT_N; position++) begin
-      bit_aligned |= (widened >> position) & {(2 * PRODUCT_W) {shift_bit_q[position]}};
-    end
     aligned = '0;
-    for (int position = 0; position < BYTE_N; position++) begin
-      aligned |= (bit_aligned >> (BIT_N * position)) & {(2 * PRODUCT_W) {shift_byte_q[position]}};
+    for (int position = 0; position < SHIFT_N; position++) begin
+      aligned |= (widened >> (SHIFT_LOW + position)) & {(2 * PRODUCT_W) {shift_select_q[position]}};
     end
   end
 
@@ -241,7 +235,7 @@ module cs_rxest_resize
   // where the quarter step gives w_max as well. The saturation therefore
   // selects w_max beside the compares instead of feeding them.
   assign target_win = aligned[TARGET_WIN_W-1:0];
-  assign saturated = bytes_zero_q || aligned[2*PRODUCT_W-1:TARGET_WIN_W] != '0;
+  assign saturated = bytes_zero_q || shift_low_q || aligned[2*PRODUCT_W-1:TARGET_WIN_W] != '0;
   assign sum = SUM_W'(triple_q[SHIFT_STAGE]) + SUM_W'(target_win);
 
   always_comb begin
@@ -261,6 +255,20 @@ module cs_rxest_resize
   recip_timing_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_q |-> ##RECIP_LATENCY recip_valid)
   else $error("reciprocal result missing");
+
+  // Results of operations that started since the last reset
+  logic [LATENCY:1] result_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) result_valid_q <= '0;
+    else result_valid_q <= {result_valid_q[LATENCY-1:1], start_i};
+  end
+
+  product_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_valid_q[LATENCY] && !bytes_zero_q && shift_low_q
+      |-> product_q >= (PRODUCT_W'(1) << (PRODUCT_W - 2)))
+  else $error("a product below 2^30 was taken as saturated");
 
   window_bounds_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
