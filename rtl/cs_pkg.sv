@@ -591,6 +591,39 @@ package cs_pkg;
     return (stamp + 1'b1) & mask;
   endfunction
 
+  // digit * value as a sum word and a carry word. The eight rows are reduced
+  // by three-input adders in four levels, with no carry chain. The two words
+  // add up to the product exactly, so neither reaches past the product's
+  // width, and a narrower value can take the low bits of both.
+  localparam int unsigned CSA_DIGIT_W = 8;
+  localparam int unsigned CSA_VALUE_W = WIN_W;
+  localparam int unsigned CSA_W = CSA_DIGIT_W + CSA_VALUE_W;
+
+  typedef logic [1:0][CSA_W-1:0] cs_csa_t;
+
+  function automatic cs_csa_t cs_add3(input logic [CSA_W-1:0] x, input logic [CSA_W-1:0] y,
+                                      input logic [CSA_W-1:0] z);
+    return {((x & y) | (x & z) | (y & z)) << 1, x ^ y ^ z};
+  endfunction
+
+  function automatic cs_csa_t cs_carry_save(input logic [CSA_DIGIT_W-1:0] digit,
+                                            input logic [CSA_VALUE_W-1:0] value);
+    logic [CSA_W-1:0] row[CSA_DIGIT_W];
+    cs_csa_t a;
+    cs_csa_t b;
+    cs_csa_t c;
+    cs_csa_t d;
+    for (int i = 0; i < CSA_DIGIT_W; i++) begin
+      row[i] = digit[i] ? CSA_W'(value) << i : '0;
+    end
+    a = cs_add3(row[0], row[1], row[2]);
+    b = cs_add3(row[3], row[4], row[5]);
+    c = cs_add3(a[0], a[1], b[0]);
+    d = cs_add3(b[1], row[6], row[7]);
+    a = cs_add3(c[0], c[1], d[0]);
+    return cs_add3(a[0], a[1], d[1]);
+  endfunction
+
   // Quarter-log2 mantissas, round(2^14 * 2^(k/4))
   localparam logic [14:0] CAP_MANT[4] = '{15'd16384, 15'd19484, 15'd23170, 15'd27554};
 

@@ -59,7 +59,7 @@ module cs_rxest
   // Widths
   localparam int unsigned ELAPSED_W = 41;
   localparam int unsigned QUOTA_W = ELAPSED_W - 5;
-  localparam int unsigned PRODUCT_W = ECN_W + WIN_W;
+  localparam int unsigned PRODUCT_W = CSA_W;
   localparam int unsigned MARK_SHIFT = 5;
 
   // t_start is final past the window home stage, so the elapsed time of a
@@ -72,6 +72,9 @@ module cs_rxest
 
   if (WIN_HOME > DWELL + I_R) begin : g_hold_check
     $error("cs_rxest: the resized window lands after the issue hold ends");
+  end
+  if (ECN_W != CSA_DIGIT_W || WIN_W > CSA_VALUE_W) begin : g_product_check
+    $error("cs_rxest: the dwell product does not fit the carry-save function");
   end
   if (ECE_HOME >= R_WB || R_WB > 15) begin : g_stage_check
     $error("cs_rxest: rx_ece home or write-back out of range");
@@ -94,32 +97,6 @@ module cs_rxest
       bits = bits | (older[k] & {RROW_W{pick[k]}});
     end
     return cs_rrow_t'(bits);
-  endfunction
-
-  // ecn * span as a sum word and a carry word, reduced from the eight rows
-  // by three-input adders in four levels with no carry chain. The two words
-  // add up to the product exactly, so neither reaches past PRODUCT_W bits.
-  function automatic logic [1:0][PRODUCT_W-1:0] carry_save(logic [ECN_W-1:0] mark,
-                                                           logic [WIN_W-1:0] span);
-    logic [PRODUCT_W-1:0] row[ECN_W];
-    logic [1:0][PRODUCT_W-1:0] a;
-    logic [1:0][PRODUCT_W-1:0] b;
-    logic [1:0][PRODUCT_W-1:0] c;
-    logic [1:0][PRODUCT_W-1:0] d;
-    for (int i = 0; i < ECN_W; i++) begin
-      row[i] = mark[i] ? PRODUCT_W'(span) << i : '0;
-    end
-    a = add3(row[0], row[1], row[2]);
-    b = add3(row[3], row[4], row[5]);
-    c = add3(a[0], a[1], b[0]);
-    d = add3(b[1], row[6], row[7]);
-    a = add3(c[0], c[1], d[0]);
-    return add3(a[0], a[1], d[1]);
-  endfunction
-
-  function automatic logic [1:0][PRODUCT_W-1:0] add3(
-      logic [PRODUCT_W-1:0] x, logic [PRODUCT_W-1:0] y, logic [PRODUCT_W-1:0] z);
-    return {((x & y) | (x & z) | (y & z)) << 1, x ^ y ^ z};
   endfunction
 
   function automatic logic select_bit(logic own, logic [R_FWD:1] pick, logic [R_FWD:1] older);
@@ -288,8 +265,8 @@ module cs_rxest
   // The dwell product leaves this stage in carry-save form, and its carry
   // chain is the one of the sum of A in stage 6. A product resolved here
   // misses the clock.
-  assign gap_product = carry_save(dwell_ecn, since_last_q[WIN_W-1:0]);
-  assign win_product = carry_save(dwell_ecn, win_use);
+  assign gap_product = cs_carry_save(dwell_ecn, since_last_q[WIN_W-1:0]);
+  assign win_product = cs_carry_save(dwell_ecn, win_use);
 
   logic [WIN_W-1:0] win_use_q;
   logic [1:0][PRODUCT_W-1:0] dwell_product_q;

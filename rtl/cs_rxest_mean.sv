@@ -108,33 +108,22 @@ module cs_rxest_mean
     zero_q     <= {zero_q[LATENCY-1:SCALE_STAGE+1], zero_i};
   end
 
-  // value * 8-bit digit as a sum word and a carry word, from eight rows
-  // reduced by three-input adders in four levels. The two words add up to
-  // the product exactly, so neither reaches past DIGIT_PRODUCT_W bits.
-  localparam int unsigned DIGIT_W = 8;
+  // value * 8-bit digit in carry-save form, the low bits of both words
+  localparam int unsigned DIGIT_W = CSA_DIGIT_W;
   localparam int unsigned DIGIT_PRODUCT_W = HALF_W + DIGIT_W;
 
-  function automatic logic [1:0][DIGIT_PRODUCT_W-1:0] add3(
-      logic [DIGIT_PRODUCT_W-1:0] x, logic [DIGIT_PRODUCT_W-1:0] y, logic [DIGIT_PRODUCT_W-1:0] z);
-    return {((x & y) | (x & z) | (y & z)) << 1, x ^ y ^ z};
-  endfunction
+  if (HALF_W > CSA_VALUE_W) begin : g_value_check
+    $error("cs_rxest_mean: the partial products do not fit the carry-save function");
+  end
 
   function automatic logic [1:0][DIGIT_PRODUCT_W-1:0] carry_save(logic [DIGIT_W-1:0] digit,
                                                                  logic [HALF_W-1:0] value);
-    logic [DIGIT_PRODUCT_W-1:0] row[DIGIT_W];
-    logic [1:0][DIGIT_PRODUCT_W-1:0] a;
-    logic [1:0][DIGIT_PRODUCT_W-1:0] b;
-    logic [1:0][DIGIT_PRODUCT_W-1:0] c;
-    logic [1:0][DIGIT_PRODUCT_W-1:0] d;
-    for (int i = 0; i < DIGIT_W; i++) begin
-      row[i] = digit[i] ? DIGIT_PRODUCT_W'(value) << i : '0;
-    end
-    a = add3(row[0], row[1], row[2]);
-    b = add3(row[3], row[4], row[5]);
-    c = add3(a[0], a[1], b[0]);
-    d = add3(b[1], row[6], row[7]);
-    a = add3(c[0], c[1], d[0]);
-    return add3(a[0], a[1], d[1]);
+    // Only the low bits carry the product.
+    /* verilator lint_off UNUSEDSIGNAL */
+    cs_csa_t words;
+    /* verilator lint_on UNUSEDSIGNAL */
+    words = cs_carry_save(digit, CSA_VALUE_W'(value));
+    return {words[1][DIGIT_PRODUCT_W-1:0], words[0][DIGIT_PRODUCT_W-1:0]};
   endfunction
 
   // Partial products of the scaled A and the mantissa. All four leave in
