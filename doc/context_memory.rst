@@ -48,9 +48,9 @@ merge stage then has only compares and multiplexers.
 Which rows an operation takes part in is fixed by its code. Every S-lane
 operation except ``SOP_NONE`` and ``SOP_SKIP`` reads and writes back its
 sender row. ``SOP_SEND``, ``SOP_JOIN``, ``SOP_SCRUB`` and ``SOP_OPEN`` also
-read and write back a flow row. An open takes the row named by the visit
-pointer, which starts at 0 and advances by one, wrapping at ``num_flow``, at
-every open that issues, and ``s_issue_o.flow`` of the open carries that row. Every R-lane operation except ``ROP_NONE`` reads and
+read and write back a flow row. An open takes the row that it visits, which
+we pick at issue from the visit pointer and hand on in ``s_issue_o.flow``
+(:doc:`specification`, "Visited row"). Every R-lane operation except ``ROP_NONE`` reads and
 writes back its receiver row. An operation that does not take part in a row
 gets that row as all zeros with clear flags, never reads the RAM, and its
 index fields are ignored (they may be out of range).

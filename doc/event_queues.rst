@@ -202,6 +202,10 @@ R command        ``cmd_r_i`` as presented
 ``ROP_SCRUB``    ctx = ``scrub_recv_idx_i``
 ===============  ================================================================
 
+The flow field of a ``SOP_OPEN`` leaves as presented and is not used, because
+cs_ctxmem puts the visited flow row there (:doc:`specification`, "Visited
+row").
+
 Commands
 --------
 

@@ -174,9 +174,10 @@ sender epoch, not lost) and sets ``F = V``, and it keeps the last deadline so
 that the flow's deadlines never decrease across a rejoin or a move. A join to
 a closed aggregate completes with ``CST_NOT_OPEN`` and changes nothing. A
 scrub writes the flow row back as it found it. A CTX_OPEN writes back the flow
-row it visits, with the lost bit set when the row is bound, not lost and its
-stamp is old against the open's own stamp (:doc:`specification`,
-"Finish-tag validity").
+row it visits, which its issue record names (:doc:`specification`, "Visited
+row"), with the lost bit set when the row is bound, not lost and its stamp is
+old against the open's own stamp (:doc:`specification`, "Finish-tag
+validity").
 
 Note that an unbound send still moved V and t_send at stages 4 to 12, because
 its binding is known only at stage 13. V then holds the service up to this
@@ -260,7 +261,8 @@ over ``ERR_UNBOUND`` found here.
 Cause              Source             Index
 =================  =================  ===========================================
 ``ERR_DBE``        ``SRC_SLANE``      flow if the flow row was repaired and the
-                                      sender row was not, else ctx
+                                      sender row was not, else ctx. The flow
+                                      of a CTX_OPEN is the visited row.
 ``ERR_UNBOUND``    ``SRC_SEND``       flow
 ``ERR_CLOSED``     ``SRC_SEND`` or    ctx
                    ``SRC_FB``

@@ -276,8 +276,7 @@ poison does.
 
 Stamps come back after 2^stamp_w steps of S, so old flow rows are swept.
 Every CTX_OPEN also reads and writes back one flow row, the next in turn
-(the pointer wraps at ``num_flow``), because its flow RAM port is otherwise
-idle. If the row is bound, not lost and its stamp is old against the open's
+("Visited row" below), because its flow RAM port is otherwise idle. If the row is bound, not lost and its stamp is old against the open's
 own stamp, the open sets its lost bit, and nothing else changes. Scrubs do
 not retire tags.
 
@@ -305,6 +304,32 @@ so the RAMs keep their widths (13, 3 and 5 words). The epoch grew from 8 to
 holds ``finish_high``, and ``vt_high`` fills the signal word's spare bits. The
 flops added are S (24 bits), the visit pointer (14 bits) and one 64-bit
 register of V in cs_pacer.
+
+Visited row
+~~~~~~~~~~~
+
+The visit pointer lives in cs_ctxmem and has ``log2(num_flow)`` bits.
+``rst_ni`` clears it to 0, and nothing else sets it, so a PARAM_LOAD, a
+CTX_CLOSE or a RAM error leaves it where it is. It advances by one, wrapping
+at ``num_flow``, in every cycle in which a ``SOP_OPEN`` issues. In that cycle
+cs_ctxmem reads the flow row at the pointer and writes the pointer into the
+flow field of the open's issue record, so the match flags, the pacer and the
+error record all see the visited row there. The flow field that cs_evq issues
+with the open is not used. The k-th open after a reset, counting from 0,
+therefore visits row ``k mod num_flow``, whatever context it opens. For
+example, after a reset the opens of contexts 37, 5 and 37 visit flow rows 0, 1
+and 2.
+
+The visit reads the row like any other operation. A single-bit error is
+corrected, written back and counted in ``SBE_FLOW``. A double-bit error is
+repaired at merge (:doc:`context_memory`, "Uncorrectable errors"), counted in
+``DBE_FLOW`` and logged once as ``ERR_DBE`` from ``SRC_SLANE``. The index of
+the entry is the visited row, or the context when the same open also found
+its sender row poisoned or both configuration copies lost. The visit then
+runs on the repaired row and writes it back, so a lost binding or finish word
+leaves the row lost and the flow's next send reads F as V. A flip that lands
+after the open's read and before its write-back is overwritten by that
+write-back and is never seen.
 
 Hazards and forwarding
 ----------------------
