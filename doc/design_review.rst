@@ -254,3 +254,18 @@ covers the row, or says that none does yet.
        home result, not from its register.
      - The pacer task of the forwarding proof (``make formal
        PROP=forwarding``), whose induction failed on this case before the fix.
+   * - 28
+     - Where the flow row visited by a CTX_OPEN comes from was stated three
+       ways. The context memory named its visit pointer, the event queues
+       passed the open's flow field on as presented, and the read monitor of
+       the memory-error tests saw no flow read in an open at all. It then
+       expected a flip in the visited row to be counted at the flow's next
+       read: too late for a flip that the open finds, and wrongly for a flip
+       after the open's read, which the open's write-back overwrites.
+     - Document gap
+     - The specification, "Visited row", is the one statement: the pointer
+       in cs_ctxmem, cleared by ``rst_ni`` only, its step at every issued
+       open, the issue record that carries the row and the index of the
+       log entry. The other chapters refer to it, and the monitor takes
+       the row from the pointer.
+     - ``dbe_visit``.

@@ -378,6 +378,16 @@ in the requirements.
        deadline of a second flow of the aggregate match the model.
      - Finding 26
      - Written
+   * - ``dbe_visit``
+     - The flow row that the next CTX_OPEN visits is bound, with F eight
+       seconds ahead of V, and loses its binding word, its finish word, its
+       last deadline or all three in the cycle the open issues. Each loss is
+       counted in ``DBE_FLOW`` and logged once with the visited row as its
+       index, and the flow's next two sends match the model (at t and then
+       paced, or still eight seconds out). A flip after the open's read is
+       overwritten by its write-back and counted nowhere.
+     - Specification "Visited row", finding 28
+     - Written
    * - ``dbe_recv``
      - Every receiver word lost, found by one packet and by a burst, the open bit
        from either copy, both copies lost, a loss found by the scrubber, a closed row.

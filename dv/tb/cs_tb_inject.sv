@@ -1,4 +1,4 @@
-// Stored-bit flips in the context RAMs, and probes of the scrub pointers and error reports
+// Stored-bit flips in the context RAMs, and probes of the row pointers and error reports
 package cs_tb_inject_pkg;
 
   import cs_pkg::*;
@@ -17,6 +17,7 @@ package cs_tb_inject_pkg;
     logic [CTX_W-1:0]  scrub_send_idx;
     logic [FLOW_W-1:0] scrub_flow_idx;
     logic [CTX_W-1:0]  scrub_recv_idx;
+    logic [FLOW_W-1:0] visit_flow_idx;
     logic [3:0]        evq_err_valid;
     cs_err_t           evq_err[4];
     logic              s_err_valid;
@@ -161,11 +162,12 @@ module cs_tb_inject
     end
   end
 
-  // Scrub pointers and the error reports as cs_csr takes them
+  // Scrub pointers, the visit pointer and the error reports as cs_csr takes them
   always @(negedge u_dut.clk_i) begin
     probe.scrub_send_idx = u_dut.u_ctxmem.scrub_send_idx_o;
     probe.scrub_flow_idx = u_dut.u_ctxmem.scrub_flow_idx_o;
     probe.scrub_recv_idx = u_dut.u_ctxmem.scrub_recv_idx_o;
+    probe.visit_flow_idx = FLOW_W'(u_dut.u_ctxmem.visit_flow_q);
     probe.evq_err_valid = u_dut.u_csr.evq_err_valid_i;
     for (int s = 0; s < 4; s++) probe.evq_err[s] = u_dut.u_csr.evq_err_i[s];
     probe.s_err_valid = u_dut.u_csr.s_err_valid_i;

@@ -51,6 +51,7 @@ package cs_tb_pkg;
   `include "cs_test_dbe_cfg_copy.svh"
   `include "cs_test_dbe_flow_scrub.svh"
   `include "cs_test_dbe_flow_pos13.svh"
+  `include "cs_test_dbe_visit.svh"
   `include "cs_test_dbe_recv.svh"
   `include "cs_test_error_flood_full.svh"
   `include "cs_test_throughput_strict.svh"

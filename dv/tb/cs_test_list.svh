@@ -23,6 +23,7 @@ function automatic cs_test cs_test_create(string name);
   cs_test_dbe_cfg_copy dbe_cfg_copy;
   cs_test_dbe_flow_scrub dbe_flow_scrub;
   cs_test_dbe_flow_pos13 dbe_flow_pos13;
+  cs_test_dbe_visit dbe_visit;
   cs_test_dbe_recv dbe_recv;
   cs_test_error_flood_full error_flood_full;
   cs_test_throughput_strict throughput_strict;
@@ -156,6 +157,10 @@ function automatic cs_test cs_test_create(string name);
     "dbe_flow_pos13": begin
       dbe_flow_pos13 = new;
       return dbe_flow_pos13;
+    end
+    "dbe_visit": begin
+      dbe_visit = new;
+      return dbe_visit;
     end
     "dbe_recv": begin
       dbe_recv = new;

@@ -68,7 +68,9 @@ class cs_test_mem extends cs_test;
     join_none
   endtask
 
-  // Posedge: row reads issued in the cycle that just ended
+  // Posedge: row reads issued in the cycle that just ended. An open reads the
+  // flow row of the visit pointer, which the probe took in that cycle, and
+  // the flow field of its issue record is not used.
   function void monitor_reads();
     cs_s_issue_t s;
     cs_r_issue_t r;
@@ -78,6 +80,7 @@ class cs_test_mem extends cs_test;
       s = env.obs.s_issue;
       if (!(s.op inside {SOP_NONE, SOP_SKIP})) note_read(RAM_SEND, 32'(s.ctx));
       if (s.op inside {SOP_SEND, SOP_JOIN, SOP_SCRUB}) note_read(RAM_FLOW, 32'(s.flow));
+      if (s.op == SOP_OPEN) note_read(RAM_FLOW, 32'(probe.visit_flow_idx));
     end
     if (env.obs.r_valid) begin
       r = env.obs.r_issue;
