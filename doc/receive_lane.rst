@@ -202,6 +202,12 @@ feed the sum. The one case where ``3 * W + 2^35 - 1`` stays below
 from the quarter step as well. B is the saturated byte count, so a window
 that saw more than 16 MB sizes itself on ``2^24 - 1`` bytes.
 
+Step 4 shifts ``Pn * M * 2^32`` right by ``s = 63 - eP + eB``. Pn and M are
+both normalized (at least 2^15), so ``Pn * M`` is 0 or at least 2^30, and
+every s below 28 gives ``Wt >= 2^35``. Stage 10 therefore decodes only the
+shifts from 28 to 63 into a one-hot select and flags a smaller shift as
+saturated, and stage 11 shifts in one level of 36 inputs.
+
 For example, ``b_target = 16,000``, ``E = 2^26``, ``B = 20,000`` and
 ``W = 2^26`` give ``P = 1,073,741,824,000``, ``eP = 39``, ``Pn = 64,000``,
 ``M = 53,687``, ``eB = 14`` and ``Wt = 64,000 * 53,687 / 64 = 53,687,000``
@@ -223,8 +229,8 @@ Stage  Work
 7      ``As``, P summed
 8      P normalized to ``Pn``
 9      clamp limits of the resize
-10     ``Pn * M``, its shift decoded into a one-hot byte and bit
-11     W home: ``Wt`` shifted in two levels, quarter step and clamp
+10     ``Pn * M``, its shift decoded one-hot over the shifts 28 to 63
+11     W home: ``Wt`` shifted in one level, quarter step and clamp
 12     ``As * M`` partial products, in carry-save form
 13     rx_ece home: sum and rounding of the mean
 14     write-back, fb_out and done
@@ -234,7 +240,9 @@ Error records leave from stage 5.
 
 The dwell product ``ecn * min(dt, W)`` leaves stage 5 as two words, a sum and
 a carry, whose total is the product exactly. Its eight rows are reduced by
-four levels of three-input adders, with no carry chain. Stage 6 adds both
+four levels of three-input adders, with no carry chain. The function
+(``cs_carry_save`` in cs_pkg) also builds the partial products of the mean,
+whose 16-bit values take the low 24 bits of both words. Stage 6 adds both
 words to A in one sum, so the only carry chain of the product is that of A.
 Stage 5 also registers whether the product is zero, for the zero flag of A.
 
@@ -411,12 +419,14 @@ model and the last by the write-back assertion, because no reachable state
 shows a wrong zero flag of A at the ports.
 
 Synthesis of cs_rxest alone at the slow ASAP7 corner, with 500 ps of input
-and output delay (``make synth-units SYNTH_UNITS=cs_rxest``), gives 29,545
-cells and 5,340 registers, and the synthesis tool's layout estimate meets
-2.5 ns with 41 ps to spare. Timed as written, with large fan-out nets still
-unbuffered, the worst paths between registers miss by 39 ps, into the
-normalized operands of the two reciprocals. Paths from the inputs miss by up
-to 147 ps, from ``in_near_i`` and ``in_near_start_i`` to dt and E at stage 4
-and from the parameters to the resize. In ``make synth`` of the full design
-the mean and the dwell product meet, and the worst paths of the unit are in
-the resize, into the W home (-128 ps) and into its clamp limits (-93 ps).
+and output delay (``make synth-units SYNTH_UNITS=cs_rxest``), gives 29,759
+cells and 5,361 registers, and the synthesis tool's layout estimate meets
+2.5 ns with 11 ps to spare. Timed as written, with large fan-out nets still
+unbuffered, the worst paths between registers miss by 70 ps, into the zero
+flag of rx_ece at the window home, and by 50 ps into the clamp limits of the
+resize. Paths from the inputs miss by up to 174 ps, from ``in_near_start_i``
+and ``in_near_i`` to E and dt at stage 4 and from the parameters to the
+resize. These inputs come from registers in the full design. In ``make
+synth`` of the full design the worst paths of the unit are the Newton step of
+the mean's reciprocal (-53 ps) and the W home (-30 ps). The W home missed by
+119 ps while stage 11 shifted the product in two levels.

@@ -317,7 +317,7 @@ flow field of the open's issue record, so the match flags, the pacer and the
 error record all see the visited row there. The flow field that cs_evq issues
 with the open is not used. The k-th open after a reset, counting from 0,
 therefore visits row ``k mod num_flow``, whatever context it opens. For
-example, after a reset the opens of contexts 37, 5 and 37 visit flow rows 0, 1
+example, after a reset the opens of contexts 37, 5 and 12 visit flow rows 0, 1
 and 2.
 
 The visit reads the row like any other operation. A single-bit error is
