@@ -255,6 +255,21 @@ covers the row, or says that none does yet.
      - The pacer task of the forwarding proof (``make formal
        PROP=forwarding``), whose induction failed on this case before the fix.
    * - 28
+     - Where the flow row visited by a CTX_OPEN comes from was stated three
+       ways. The context memory named its visit pointer, the event queues
+       passed the open's flow field on as presented, and the read monitor of
+       the memory-error tests saw no flow read in an open at all. It then
+       expected a flip in the visited row to be counted at the flow's next
+       read: too late for a flip that the open finds, and wrongly for a flip
+       after the open's read, which the open's write-back overwrites.
+     - Document gap
+     - The specification, "Visited row", is the one statement: the pointer
+       in cs_ctxmem, cleared by ``rst_ni`` only, its step at every issued
+       open, the issue record that carries the row and the index of the
+       log entry. The other chapters refer to it, and the monitor takes
+       the row from the pointer.
+     - ``dbe_visit``.
+   * - 29
      - Two sends of a NOP aggregate, or two rx_pkt of one context, both with
        t_ns = 2^64 - 1, accepted two cycles apart. The threshold of the first,
        t_ns plus the spacing saturated at 2^64 - 1, is reached by the second,
@@ -271,12 +286,12 @@ covers the row, or says that none does yet.
        compares follow the saturated threshold, and the pairs are held as the
        rule says.
      - ``review_hold_top``.
-   * - 29
+   * - 30
      - Four egress_obs of port 2 presented in cycles 10 to 13. With the
        E-lane hold they issue in 11, 13, 15 and 17, but the queues and
        answer_bound proofs, and their SVA twins that run in every top-level
        test, still require every egress_obs to issue in the cycle after its
-       acceptance, and both twins fail in the second cycle of the burst.
+       acceptance, and both twins fail for the second observation.
      - Medium
      - Open. The recount with the hold: at most three observations wait
        ahead of one, each issues at most two cycles after the one before,
@@ -286,7 +301,7 @@ covers the row, or says that none does yet.
        bound and the spacing instead of the next-cycle issue.
      - ``review_e_lane`` (the two twins fail on the merged RTL, listed as
        known).
-   * - 30
+   * - 31
      - Observations of ports 2, 2 and 3 presented in cycles 10, 11 and 12.
        The specification's E-lane text answers an observation that is not
        held ``E_LATENCY`` cycles after acceptance, but the port-3 one is not

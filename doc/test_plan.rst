@@ -410,6 +410,16 @@ in the requirements.
        deadline of a second flow of the aggregate match the model.
      - Finding 26
      - Written
+   * - ``dbe_visit``
+     - The flow row that the next CTX_OPEN visits is bound, with F eight
+       seconds ahead of V, and loses its binding word, its finish word, its
+       last deadline or all three in the cycle the open issues. Each loss is
+       counted in ``DBE_FLOW`` and logged once with the visited row as its
+       index, and the flow's next two sends match the model (at t and then
+       paced, or still eight seconds out). A flip after the open's read is
+       overwritten by its write-back and counted nowhere.
+     - Specification "Visited row", finding 28
+     - Written
    * - ``dbe_recv``
      - Every receiver word lost, found by one packet and by a burst, the open bit
        from either copy, both copies lost, a loss found by the scrubber, a closed row.
@@ -475,8 +485,8 @@ in the requirements.
        ``q_shift`` and must run under the old set. A reset
        with held observations queued, then the same port at the first
        credits, must start the count and the spacing afresh.
-     - The E-lane rule, ``MARK_LAG``, reset requirements, findings 29 and 30
-     - Written, fails on the SVA twins of finding 29 (listed in the known
+     - The E-lane rule, ``MARK_LAG``, reset requirements, findings 30 and 31
+     - Written, fails on the SVA twins of finding 30 (listed in the known
        issues)
    * - ``review_hold_load``
      - PARAM_LOADs that alternate between the default set and one with
@@ -490,7 +500,7 @@ in the requirements.
      - Pairs of one NOP aggregate and one receiver context at t_ns =
        2^64 - 1, one, two and three cycles apart, where the threshold of the
        first saturates.
-     - Finding 28
+     - Finding 29
      - Written
    * - ``review_distance``
      - Two events of one aggregate at every issue distance from 1 to 26
