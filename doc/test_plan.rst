@@ -525,6 +525,15 @@ in the requirements.
        checked.
      - Acceptance checks made in the cycle after the transfer
      - Written
+   * - ``review_rx_shift``
+     - With ``w_min`` = 1 and ``b_target`` of 16,000, 64 and 1 bytes, a
+       reopened receiver context takes an onset and packets of 64, 1,500 or
+       65,535 bytes in one ns, then one more 1 to 1,000 ns later closes the
+       window early. The resize shift ``63 - eP + eB`` then reaches 64 to 80,
+       beyond the positions that stage 10 decodes, and W must follow the
+       model.
+     - The one-level resize shift of :doc:`receive_lane`
+     - Written
    * - ``rtt_fair``
      - The closed loop of two aggregates at 1 ms and 20 ms RTT through a 10 Mbit/s bottleneck
        for 30 simulated seconds, described below, against the floating-point loop model.

@@ -7,6 +7,7 @@
 `include "cs_test_review_distance.svh"
 `include "cs_test_review_mark_load.svh"
 `include "cs_test_review_accept.svh"
+`include "cs_test_review_rx_shift.svh"
 
 function automatic cs_test cs_test_create(string name);
   cs_test_smoke_send smoke_send;
@@ -60,6 +61,7 @@ function automatic cs_test cs_test_create(string name);
   cs_test_review_distance review_distance;
   cs_test_review_mark_load review_mark_load;
   cs_test_review_accept review_accept;
+  cs_test_review_rx_shift review_rx_shift;
   cs_test_egress_same_port egress_same_port;
   cs_test_egress_alternate egress_alternate;
   cs_test_egress_fold egress_fold;
@@ -279,6 +281,10 @@ function automatic cs_test cs_test_create(string name);
     "review_accept": begin
       review_accept = new;
       return review_accept;
+    end
+    "review_rx_shift": begin
+      review_rx_shift = new;
+      return review_rx_shift;
     end
     default: return null;
   endcase
