@@ -529,9 +529,9 @@ in the requirements.
      - With ``w_min`` = 1 and ``b_target`` of 16,000, 64 and 1 bytes, a
        reopened receiver context takes an onset and packets of 64, 1,500 or
        65,535 bytes in one ns, then one more 1 to 1,000 ns later closes the
-       window early. The resize shift ``63 - eP + eB`` then reaches 64 to 80,
-       beyond the positions that stage 10 decodes, and W must follow the
-       model.
+       window early. The resize shift ``63 - eP + eB`` then reaches up to 79,
+       beyond the shifts 28 to 63 that stage 10 decodes, and W must follow
+       the model.
      - The one-level resize shift of :doc:`receive_lane`
      - Written
    * - ``rtt_fair``
