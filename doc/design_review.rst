@@ -317,3 +317,16 @@ covers the row, or says that none does yet.
        RTL does both.
      - ``review_e_lane`` (response cycles and estimator results),
        ``egress_same_port``.
+   * - 32
+     - A FIXED aggregate at 10^6 B/s sends 1,500 bytes at t_ns = 2^64 - 501
+       and again at 2^64 - 1 in the next cycle. The second packet's exact
+       wait is 1.4995 ms, but its deadline_ns is 2^64 - 1, a wait of 0. The
+       pacer chapter saturates the deadline there, while the interface
+       promises every paced wait within ``2^-12 * w + 0.5`` ns and says
+       nothing of the top of the range, so a testbench written from the
+       interface fails the block.
+     - Document gap
+     - Open. The interface must state that deadline_ns saturates at
+       2^64 - 1 and that the wait bound holds only below it, and the
+       testbench's wait check must skip a saturated deadline.
+     - ``review_deadline_top`` (fails on the wait check, listed as known).

@@ -534,6 +534,12 @@ in the requirements.
        the model.
      - The one-level resize shift of :doc:`receive_lane`
      - Written
+   * - ``review_deadline_top``
+     - A FIXED aggregate at 10^6 B/s sends two 1,500-byte packets at
+       t_ns = 2^64 - 501 and 2^64 - 1, so the second deadline falls past the
+       top of the time range.
+     - Finding 32
+     - Written, fails (listed in the known issues)
    * - ``rtt_fair``
      - The closed loop of two aggregates at 1 ms and 20 ms RTT through a 10 Mbit/s bottleneck
        for 30 simulated seconds, described below, against the floating-point loop model.

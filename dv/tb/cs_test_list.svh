@@ -8,6 +8,7 @@
 `include "cs_test_review_mark_load.svh"
 `include "cs_test_review_accept.svh"
 `include "cs_test_review_rx_shift.svh"
+`include "cs_test_review_deadline_top.svh"
 
 function automatic cs_test cs_test_create(string name);
   cs_test_smoke_send smoke_send;
@@ -62,6 +63,7 @@ function automatic cs_test cs_test_create(string name);
   cs_test_review_mark_load review_mark_load;
   cs_test_review_accept review_accept;
   cs_test_review_rx_shift review_rx_shift;
+  cs_test_review_deadline_top review_deadline_top;
   cs_test_egress_same_port egress_same_port;
   cs_test_egress_alternate egress_alternate;
   cs_test_egress_fold egress_fold;
@@ -285,6 +287,10 @@ function automatic cs_test cs_test_create(string name);
     "review_rx_shift": begin
       review_rx_shift = new;
       return review_rx_shift;
+    end
+    "review_deadline_top": begin
+      review_deadline_top = new;
+      return review_deadline_top;
     end
     default: return null;
   endcase
