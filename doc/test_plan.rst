@@ -506,8 +506,11 @@ in the requirements.
      - Two events of one aggregate at every issue distance from 1 to 26
        cycles: sends that both step, feedback before and after a send, two
        idle-credit sends, a send that does not step, a send of another
-       aggregate on the flow, two feedbacks, and rx_pkt that count, resize
-       and close windows. The row monitors check every write-back.
+       aggregate on the flow, two feedbacks, feedback and sends whose times
+       interleave by 100 ns, pairs one ns short of and exactly at the
+       control interval and at the idle cap and one ns past it, and rx_pkt
+       that count, resize and close windows. The row monitors check every
+       write-back.
      - Serial semantics at every forwarding distance
      - Written
    * - ``review_mark_load``

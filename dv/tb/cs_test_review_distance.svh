@@ -6,7 +6,7 @@ class cs_test_review_distance extends cs_test;
   localparam int unsigned FLOW_A = 9;
   localparam int unsigned FLOW_B = 10;
   localparam int unsigned MAX_DISTANCE = 26;
-  localparam int unsigned NUM_PATTERNS = 10;
+  localparam int unsigned NUM_PATTERNS = 16;
 
   typedef enum int unsigned {
     EV_SEND,
@@ -19,7 +19,7 @@ class cs_test_review_distance extends cs_test;
     event_e first;
     event_e second;
     longint unsigned lead_ns;
-    longint unsigned apart_ns;
+    longint apart_ns;
   } pattern_t;
 
   pattern_t patterns[NUM_PATTERNS];
@@ -62,6 +62,15 @@ class cs_test_review_distance extends cs_test;
     patterns[7] = '{EV_RX, EV_RX, 3_000_000, 1_000};
     patterns[8] = '{EV_RX, EV_RX, 3_000_000, 2_097_152};
     patterns[9] = '{EV_RX, EV_RX, 600_000_000, 80_000_000};
+
+    // Feedback and sends whose times interleave, and pairs exactly at the control interval
+    // and the idle cap and one ns either side
+    patterns[10] = '{EV_SEND, EV_FB, 3_000_000, -100};
+    patterns[11] = '{EV_FB, EV_SEND, 3_000_000, -100};
+    patterns[12] = '{EV_SEND, EV_SEND, 3_000_000, 999_999};
+    patterns[13] = '{EV_FB, EV_SEND, 3_000_000, 1_000_000};
+    patterns[14] = '{EV_SEND, EV_SEND, 3_000_000, 50_000_000};
+    patterns[15] = '{EV_SEND, EV_SEND, 3_000_000, 50_000_001};
 
     open_ok(CTX_A, MODE_MBECN, 1);
     open_ok(CTX_B, MODE_MBECN, 2);
