@@ -21,9 +21,9 @@ Stages
 =====  =================================================================
 Stage  Work
 =====  =================================================================
-10     partial products of ``r_ns * dt`` and ``r_ns * idle_cap``, reciprocal
+10     ``r_ns * dt`` and ``r_ns * idle_cap`` as carry-save pairs, reciprocal
        of r' started (4 cycles)
-11     ``inc`` and ``burst`` summed from the partial products
+11     ``inc`` and ``burst`` from the two pairs
 12     home of V: plain advance, idle credit, reset by CTX_OPEN
 13     home of F and the binding, lead s - V, sender row written back
 14     lead normalized to 16 bits, 10^9 folded into 1/r'
@@ -115,7 +115,8 @@ The whole step is one cycle. Stage 12 forms ``V + inc``, ``V + burst``,
 ``inc > burst`` and ``inc < burst`` in parallel and selects one of them, so
 ``V + min(burst, inc)`` is a choice between two sums rather than a sum
 behind a choice. The compares read only registers and run beside the
-forwarding mux of V.
+forwarding mux of V. These sums, and the lead and ``F + bytes`` of stage 13,
+run in the same carry-select blocks as the sums of stage 11.
 
 The two products are too deep for one cycle behind the scaling of r_in, so
 the scaling runs in cs_rate beside the rate loop and ``r_ns`` and the clipped
@@ -129,12 +130,22 @@ that operation, formed from its own r' as it left the loop. The scaled r'
 at position 10 is computed in the same cycle. This case (a send right behind
 a stepping fb_in) is what the scaling at stage 9 must still fit.
 
-Stage 10 cuts ``r_ns * dt`` into four products of the halves of both
-operands and ``r_ns * idle_cap`` into two, and stage 11 adds the parts. The
-record carries ``r_ns`` three times and ``dt`` twice, and the pacer keeps two
-copies of ``idle_cap``, so that no register bit drives more than about 32
-partial-product rows. The copies of ``idle_cap`` lag the parameter set by a
-cycle, which is safe because a set is swapped only after the lanes drain.
+Stage 10 builds each product as rows of ANDs, one row per bit of ``dt``
+(40 rows) or of ``idle_cap`` (32 rows), and eight levels of 3:2 compressors
+reduce the rows to a sum row and a carry row, as cs_rate_step does with the
+rate products. No multiplier encodes an operand on this path and no carry
+runs through it. Stage 11 adds each
+pair in 16-bit blocks, each block summed for both carries in and picked by the
+carry out of the block below, because synthesis builds a plain 101-bit sum as
+a long carry chain. Every row is nonnegative and the products stay below
+2^101, so the sums are exact.
+
+The record carries ``r_ns`` four times and ``dt`` twice, and the pacer keeps
+two copies of ``idle_cap``. The rows of each product are split in two halves
+with their own copy of ``r_ns``, and each half of ``r_ns`` reads its own copy
+of ``dt`` (or ``idle_cap``), so that no register bit drives more than about
+32 rows. The copies of ``idle_cap`` lag the parameter set by a cycle, which
+is safe because a set is swapped only after the lanes drain.
 The forwarding picks of stages 12, 13 and 17 are registered a stage early,
 with one copy per word (or half word) of the field they select, and the wait
 places of stage 16 have one copy per half of the placed bits.
@@ -232,7 +243,9 @@ is not paced answers ``deadline = t``.
 Answers
 -------
 
-Stage 18 drives one of each of these per operation:
+Stage 18 drives one of each of these per operation. The strobes are decoded
+at stage 17 and registered with the answer, so that every output of the
+pacer that leaves cs_top comes straight from a register.
 
 ===================  =================================================================
 Output               Contents

@@ -166,8 +166,8 @@ Stage  Unit        Work
                    (7), sum (8), washout and clamp (9); r' leaves stage 9.
                    Beside it r_in is scaled to bytes per ns (7 and 8, or at
                    9 for an older operation at positions 10 to 12)
-10     cs_pacer    partial products of the V increment r_in * dt and of the
-                   idle burst, reciprocal of r' started
+10     cs_pacer    the V increment r_in * dt and the idle burst as carry-save
+                   pairs, reciprocal of r' started
 11     cs_pacer    increment and burst summed
 12     cs_pacer    V home stage (plain, idle-credit or seed)
 13     cs_pacer    s, F and lead; sender row written back

@@ -47,11 +47,11 @@ module cs_pacer
   localparam int unsigned SERVICE_SHIFT = 44;  // B/ns * ns to 56.8 bytes
   localparam int unsigned IDLE_W = $bits(params_i.idle_cap);
   localparam int unsigned RATE_LOW_W = (RATE_NS_W + 1) / 2;
-  localparam int unsigned RATE_HIGH_W = RATE_NS_W - RATE_LOW_W;
-  localparam int unsigned DT_LOW_W = DT_W / 2;
-  localparam int unsigned DT_HIGH_W = DT_W - DT_LOW_W;
-  localparam int unsigned INC_PART_W = RATE_LOW_W + DT_HIGH_W;
-  localparam int unsigned SERVICE_PART_W = RATE_LOW_W + IDLE_W;
+  localparam int unsigned SAVE_W = RATE_NS_W + DT_W;  // both products fit
+  localparam int unsigned SAVE_ROWS = DT_W;  // one row per bit of dt or idle_cap
+  localparam int unsigned SAVE_LEVELS = 8;  // 3:2 levels that take 40 rows to 2
+  localparam int unsigned SUM_BLOCK_W = 16;
+  localparam int unsigned SUM_BLOCKS = (SAVE_W + SUM_BLOCK_W - 1) / SUM_BLOCK_W;
   localparam int unsigned BYTE_FRAC_W = VT_FRAC_W;
 
   // Wait formats
@@ -108,6 +108,81 @@ module cs_pacer
     return {{(WORD_W / 2) {select[1]}}, {(WORD_W / 2) {select[0]}}};
   endfunction
 
+  typedef logic [SAVE_W-1:0] save_row_t;
+
+  // A sum held as two rows, so that no carry runs through it yet
+  typedef struct packed {
+    save_row_t carry_row;
+    save_row_t sum_row;
+  } save_t;
+
+  // Sum of the first count rows in carry-save form, by levels of 3:2
+  // compressors. The rows are nonnegative and their total fits, so no row of
+  // any level exceeds the total and no level drops a carry.
+  function automatic save_t carry_save(save_row_t [SAVE_ROWS-1:0] rows, int unsigned count);
+    save_row_t [SAVE_ROWS-1:0] level;
+    save_row_t first;
+    save_row_t second;
+    save_row_t third;
+    int unsigned left;
+    int unsigned kept;
+    level = rows;
+    left  = count;
+    for (int step = 0; step < SAVE_LEVELS; step++) begin
+      if (left > 2) begin
+        kept = 0;
+        for (int unsigned group = 0; group < SAVE_ROWS / 3; group++) begin
+          if (3 * group + 3 <= left) begin
+            first = level[3*group];
+            second = level[3*group+1];
+            third = level[3*group+2];
+            level[kept] = first ^ second ^ third;
+            level[kept+1] = ((first & second) | (first & third) | (second & third)) << 1;
+            kept += 2;
+          end
+        end
+        for (int unsigned row = 0; row < SAVE_ROWS; row++) begin
+          if (row >= left - left % 3 && row < left) begin
+            level[kept] = level[row];
+            kept += 1;
+          end
+        end
+        left = kept;
+      end
+    end
+    return '{carry_row: level[1], sum_row: level[0]};
+  endfunction
+
+  // a + b + carry_in in blocks of SUM_BLOCK_W bits, each block summed for
+  // both carries in and picked by the carry out of the block below. We write
+  // the adder out because synthesis builds a plain sum as a long carry chain.
+  // Narrower sums pass their operands zero-extended and read the low bits.
+  function automatic save_row_t block_sum(save_row_t a, save_row_t b, logic carry_in);
+    logic [SUM_BLOCKS*SUM_BLOCK_W-1:0] a_padded;
+    logic [SUM_BLOCKS*SUM_BLOCK_W-1:0] b_padded;
+    // The padding above the sum is dropped.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [SUM_BLOCKS*SUM_BLOCK_W-1:0] total;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [SUM_BLOCK_W:0] without_carry;
+    logic [SUM_BLOCK_W:0] with_carry;
+    logic carry;
+    a_padded = (SUM_BLOCKS * SUM_BLOCK_W)'(a);
+    b_padded = (SUM_BLOCKS * SUM_BLOCK_W)'(b);
+    carry = carry_in;
+    total = '0;
+    for (int block = 0; block < SUM_BLOCKS; block++) begin
+      without_carry = (SUM_BLOCK_W + 1)'(a_padded[block*SUM_BLOCK_W+:SUM_BLOCK_W])
+          + (SUM_BLOCK_W + 1)'(b_padded[block*SUM_BLOCK_W+:SUM_BLOCK_W]);
+      with_carry = (SUM_BLOCK_W + 1)'(a_padded[block*SUM_BLOCK_W+:SUM_BLOCK_W])
+          + (SUM_BLOCK_W + 1)'(b_padded[block*SUM_BLOCK_W+:SUM_BLOCK_W]) + (SUM_BLOCK_W + 1)'(1);
+      total[block*SUM_BLOCK_W+:SUM_BLOCK_W] = carry ? with_carry[SUM_BLOCK_W-1:0]
+          : without_carry[SUM_BLOCK_W-1:0];
+      carry = carry ? with_carry[SUM_BLOCK_W] : without_carry[SUM_BLOCK_W];
+    end
+    return total[SAVE_W-1:0];
+  endfunction
+
   // Late stages carry only what the wait, the clamp and the answers need
   typedef struct packed {
     cs_sop_e                 op;
@@ -151,25 +226,15 @@ module cs_pacer
   // Stage 10: partial products of the increment and the burst, reciprocal
   // ---------------------------------------------------------------------------
 
-  // r_in and dt arrive scaled and clipped from cs_rate. Each product is cut
-  // into quarters (or halves) by the halves of its operands, and every copy of
-  // an operand feeds at most two of them. Stage 11 adds the parts.
-  logic [RATE_LOW_W-1:0] rate_low;
-  logic [RATE_HIGH_W-1:0] rate_high;
-  logic [RATE_LOW_W-1:0] rate_copy_low;
-  logic [RATE_HIGH_W-1:0] rate_copy_high;
-  logic [RATE_LOW_W-1:0] rate_idle_low;
-  logic [RATE_HIGH_W-1:0] rate_idle_high;
-  logic [DT_LOW_W-1:0] dt_low;
-  logic [DT_HIGH_W-1:0] dt_high;
-  logic [DT_LOW_W-1:0] dt_copy_low;
-  logic [DT_HIGH_W-1:0] dt_copy_high;
-
-  assign {rate_high, rate_low} = in_op_i.rate_ns;
-  assign {rate_copy_high, rate_copy_low} = in_op_i.rate_ns_copy[0];
-  assign {rate_idle_high, rate_idle_low} = in_op_i.rate_ns_copy[1];
-  assign {dt_high, dt_low} = in_op_i.dt_clipped;
-  assign {dt_copy_high, dt_copy_low} = in_op_i.dt_clipped_copy;
+  // r_in and dt arrive scaled and clipped from cs_rate. Both products are
+  // built as rows of ANDs, one per bit of dt (or idle_cap), and reduced to a
+  // pair by a tree of 3:2 compressors, so no multiplier encodes an operand on
+  // this path. Stage 11 adds each pair. Every row reads one of two copies of
+  // r_in, and each half of r_in its own copy of dt and idle_cap, so that no
+  // register bit drives more than about 32 rows.
+  if (RATE_NS_COPIES < 3) begin : g_bad_copies
+    $error("cs_pacer: the products need four copies of r_in");
+  end
 
   // Private copies of idle_cap keep the parameter register's fan-out off the
   // products. They lag by a cycle, which is safe because a parameter set is
@@ -182,23 +247,42 @@ module cs_pacer
     idle_cap_copy_q <= params_i.idle_cap;
   end
 
-  // Parts named by the halves of r_in and dt they multiply
-  logic [INC_PART_W-1:0] increment_ll_q;
-  logic [INC_PART_W-1:0] increment_lh_q;
-  logic [INC_PART_W-1:0] increment_hl_q;
-  logic [INC_PART_W-1:0] increment_hh_q;
-  logic [SERVICE_PART_W-1:0] service_low_q;
-  logic [SERVICE_PART_W-1:0] service_high_q;
+  save_row_t [SAVE_ROWS-1:0] increment_rows;
+  save_row_t [SAVE_ROWS-1:0] service_rows;
+  save_t increment_save;
+  save_t service_save;
+
+  always_comb begin
+    logic [RATE_NS_W-1:0] rate;
+    increment_rows = '0;
+    service_rows   = '0;
+    for (int row = 0; row < DT_W; row++) begin
+      rate = (row < DT_W / 2) ? in_op_i.rate_ns : in_op_i.rate_ns_copy[0];
+      increment_rows[row] =
+          ((SAVE_W'(rate[RATE_LOW_W-1:0]) << row) & {SAVE_W{in_op_i.dt_clipped[row]}})
+          | ((SAVE_W'(rate[RATE_NS_W-1:RATE_LOW_W]) << (row + RATE_LOW_W))
+          & {SAVE_W{in_op_i.dt_clipped_copy[row]}});
+    end
+    for (int row = 0; row < IDLE_W; row++) begin
+      rate = (row < IDLE_W / 2) ? in_op_i.rate_ns_copy[1] : in_op_i.rate_ns_copy[2];
+      service_rows[row] =
+          ((SAVE_W'(rate[RATE_LOW_W-1:0]) << row) & {SAVE_W{idle_cap_q[row]}})
+          | ((SAVE_W'(rate[RATE_NS_W-1:RATE_LOW_W]) << (row + RATE_LOW_W))
+          & {SAVE_W{idle_cap_copy_q[row]}});
+    end
+  end
+
+  assign increment_save = carry_save(increment_rows, DT_W);
+  assign service_save   = carry_save(service_rows, IDLE_W);
+
+  save_t increment_save_q;
+  save_t service_save_q;
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
       op11_q <= in_op_i;
-      increment_ll_q <= INC_PART_W'(rate_low) * INC_PART_W'(dt_low);
-      increment_hl_q <= INC_PART_W'(rate_high) * INC_PART_W'(dt_copy_low);
-      increment_lh_q <= INC_PART_W'(rate_copy_low) * INC_PART_W'(dt_high);
-      increment_hh_q <= INC_PART_W'(rate_copy_high) * INC_PART_W'(dt_copy_high);
-      service_low_q <= SERVICE_PART_W'(rate_idle_low) * SERVICE_PART_W'(idle_cap_q);
-      service_high_q <= SERVICE_PART_W'(rate_idle_high) * SERVICE_PART_W'(idle_cap_copy_q);
+      increment_save_q <= increment_save;
+      service_save_q <= service_save;
     end
   end
 
@@ -227,8 +311,8 @@ module cs_pacer
 
   // Both products stay below 2^101, so the increments fit in 57 bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [RATE_NS_W+DT_W-1:0] increment_full;
-  logic [RATE_NS_W+IDLE_W-1:0] service_full;
+  save_row_t increment_full;
+  save_row_t service_full;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [VT_W-1:0] increment;
   logic [VT_W-1:0] service;
@@ -239,12 +323,8 @@ module cs_pacer
   logic [VT_W-1:0] burst_q;
   logic idle_q;
 
-  assign increment_full = (RATE_NS_W + DT_W)'(increment_ll_q)
-      + ((RATE_NS_W + DT_W)'(increment_hl_q) << RATE_LOW_W)
-      + ((RATE_NS_W + DT_W)'(increment_lh_q) << DT_LOW_W)
-      + ((RATE_NS_W + DT_W)'(increment_hh_q) << (RATE_LOW_W + DT_LOW_W));
-  assign service_full = (RATE_NS_W + IDLE_W)'(service_low_q)
-      + ((RATE_NS_W + IDLE_W)'(service_high_q) << RATE_LOW_W);
+  assign increment_full = block_sum(increment_save_q.sum_row, increment_save_q.carry_row, 1'b0);
+  assign service_full = block_sum(service_save_q.sum_row, service_save_q.carry_row, 1'b0);
   assign increment = VT_W'(increment_full >> SERVICE_SHIFT);
   assign service = VT_W'(service_full >> SERVICE_SHIFT);
   assign packet = VT_W'(op11_q.issue.bytes) << BYTE_FRAC_W;
@@ -327,6 +407,8 @@ module cs_pacer
   logic [VT_W:0] finish_lead;
   logic finish_high_same;
   logic finish_high_next;
+  save_row_t [SAVE_ROWS-1:0] margin_rows;
+  save_t margin_save;
   logic [VT_W-1:0] past_margin;
   logic [VT_W-1:0] plain_vt;
   logic [VT_W-1:0] credit_vt;
@@ -360,7 +442,7 @@ module cs_pacer
   assign finish = idle_row.finish;
   // Ahead on the 82-bit values, split as at stage 13 so that the high bits
   // are compared beside the 64-bit subtract
-  assign finish_lead = {1'b0, finish} - {1'b0, vt_old};
+  assign finish_lead = (VT_W + 1)'(block_sum(SAVE_W'(finish), SAVE_W'(~{1'b0, vt_old}), 1'b1));
   assign finish_high_same = idle_row.binding.finish_high == vt_high_old;
   assign finish_high_next = idle_row.binding.finish_high == vt_high_old + VT_HIGH_W'(1);
   assign finish_ahead = finish_valid && !finish_lead[VT_W-1]
@@ -370,10 +452,22 @@ module cs_pacer
   // registers, so they run beside the forwarding mux of V.
   assign margin_positive = increment_q > burst_q;
   assign increment_short = increment_q < burst_q;
-  assign past_margin = finish - vt_old - increment_q + burst_q;
-  assign plain_vt = vt_old + increment_q;
-  assign credit_vt = finish + burst_q;
-  assign burst_vt = vt_old + burst_q;
+  // Every sum below runs in carry-select blocks. The margin is
+  // F + ~V + ~inc + burst + 2, reduced to a pair first.
+  always_comb begin
+    margin_rows = '0;
+    margin_rows[0] = SAVE_W'(finish);
+    margin_rows[1] = SAVE_W'(~vt_old);
+    margin_rows[2] = SAVE_W'(~increment_q);
+    margin_rows[3] = SAVE_W'(burst_q);
+    margin_rows[4] = SAVE_W'(2);
+  end
+
+  assign margin_save = carry_save(margin_rows, 5);
+  assign past_margin = VT_W'(block_sum(margin_save.sum_row, margin_save.carry_row, 1'b0));
+  assign plain_vt = VT_W'(block_sum(SAVE_W'(vt_old), SAVE_W'(increment_q), 1'b0));
+  assign credit_vt = VT_W'(block_sum(SAVE_W'(finish), SAVE_W'(burst_q), 1'b0));
+  assign burst_vt = VT_W'(block_sum(SAVE_W'(vt_old), SAVE_W'(burst_q), 1'b0));
   assign short_vt = increment_short ? plain_vt : burst_vt;
 
   always_comb begin
@@ -497,14 +591,14 @@ module cs_pacer
   // A carry and a borrow together need V below 2^57 and the low lead below
   // 2^63, which cannot both hold, so that case never reads as ahead.
   assign tag_finish = {flow_old.binding.finish_high, flow_old.finish};
-  assign tag_lead = {1'b0, flow_old.finish} - {1'b0, vt};
+  assign tag_lead = (VT_W + 1)'(block_sum(SAVE_W'(flow_old.finish), SAVE_W'(~{1'b0, vt}), 1'b1));
   assign high_same = flow_old.binding.finish_high == vt_high_base;
   assign high_next = flow_old.binding.finish_high == vt_high_base + VT_HIGH_W'(1);
   assign tag_ahead = tag_valid && !tag_lead[VT_W-1]
       && ((vt_carry ^ tag_lead[VT_W]) ? high_next : !vt_carry && high_same);
   assign bytes_scaled = VT_W'(op13_q.issue.bytes) << BYTE_FRAC_W;
-  assign finish_tag_sum = tag_finish + VT_EXT_W'(bytes_scaled);
-  assign vt_sum = {1'b0, vt} + (VT_W + 1)'(bytes_scaled);
+  assign finish_tag_sum = VT_EXT_W'(block_sum(SAVE_W'(tag_finish), SAVE_W'(bytes_scaled), 1'b0));
+  assign vt_sum = (VT_W + 1)'(block_sum(SAVE_W'(vt), SAVE_W'(bytes_scaled), 1'b0));
   assign finish_new = tag_ahead ? finish_tag_sum
       : {vt_high_base + VT_HIGH_W'(vt_carry) + VT_HIGH_W'(vt_sum[VT_W]), vt_sum[VT_W-1:0]};
 
@@ -781,6 +875,28 @@ module cs_pacer
     end
   end
 
+  // The answer strobes are decoded here, so that they leave a register
+  logic send_rsp_valid_q;
+  logic done_valid_q;
+  logic err_valid_q;
+  logic wb_flow_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      send_rsp_valid_q <= 1'b0;
+      done_valid_q <= 1'b0;
+      err_valid_q <= 1'b0;
+      wb_flow_valid_q <= 1'b0;
+    end else begin
+      send_rsp_valid_q <= valid_q[S_DHOME] && (late17.op inside {SOP_SEND, SOP_SKIP});
+      done_valid_q <= valid_q[S_DHOME]
+          && (late17.op inside {SOP_OPEN, SOP_CLOSE, SOP_JOIN, SOP_READ});
+      err_valid_q <= valid_q[S_DHOME] && late17.cause != ERR_NONE;
+      wb_flow_valid_q <= valid_q[S_DHOME]
+          && (late17.op inside {SOP_SEND, SOP_JOIN, SOP_SCRUB, SOP_OPEN});
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Stage 18: answers and the flow row written back
   // ---------------------------------------------------------------------------
@@ -792,23 +908,22 @@ module cs_pacer
 
   assign last = late_q[S_RSP];
 
-  assign send_rsp_valid_o = valid_q[S_RSP] && (last.op inside {SOP_SEND, SOP_SKIP});
+  assign send_rsp_valid_o = send_rsp_valid_q;
   assign send_rsp_o.status = last.status;
   assign send_rsp_o.ctx = last.ctx;
   assign send_rsp_o.flow = last.flow;
   assign send_rsp_o.deadline_ns = last.deadline;
   assign send_rsp_o.first_hop_mark = last.first_hop_mark;
 
-  assign wb_flow_valid_o = valid_q[S_WB_FLOW]
-      && (last.op inside {SOP_SEND, SOP_JOIN, SOP_SCRUB, SOP_OPEN});
+  assign wb_flow_valid_o = wb_flow_valid_q;
   assign wb_flow_idx_o = last.flow;
   assign wb_flow_row_o = last.frow;
 
   assign done_o = last.done;
 
-  assign done_valid_o = valid_q[S_RSP] && (last.op inside {SOP_OPEN, SOP_CLOSE, SOP_JOIN, SOP_READ});
+  assign done_valid_o = done_valid_q;
 
-  assign err_valid_o = valid_q[S_RSP] && last.cause != ERR_NONE;
+  assign err_valid_o = err_valid_q;
   assign err_o.cause = last.cause;
   assign err_o.source = last.source;
   assign err_o.index = last.index;
@@ -832,6 +947,11 @@ module cs_pacer
       in_op_i.issue.op
   ) && in_op_i.issue.op != SOP_NONE)
   else $error("cs_pacer: operation code unknown");
+
+  // Every answer strobe belongs to the operation at stage 18
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      send_rsp_valid_o || done_valid_o || err_valid_o || wb_flow_valid_o |-> valid_q[S_RSP])
+  else $error("cs_pacer: answer strobe without an operation at stage 18");
 
   // The reciprocal of r' meets its operation at stage 14
   assert property (@(posedge clk_i) disable iff (!rst_ni) recip_valid == valid_q[S_FHOME+1])

@@ -319,7 +319,7 @@ package cs_pkg;
 
   // dt of the V increment, clipped to 2^40 - 1 ns
   localparam int unsigned SEND_DT_W = 40;
-  localparam int unsigned RATE_NS_COPIES = 2;
+  localparam int unsigned RATE_NS_COPIES = 3;
 
   function automatic logic [RATE_NS_W-1:0] cs_rate_ns(input logic [RATE_W-1:0] rate);
     // The low bits fall below the LSB.
