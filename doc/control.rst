@@ -238,6 +238,12 @@ every queue and lane has drained and no transfer arrives in that cycle
 (:doc:`event_queues`), so no event sees a mix of the two sets. An acknowledge
 outside a load is ignored. There is no time-out, because the drain is bounded.
 
+cs_rate, cs_rate_step and cs_pacer keep private copies of the few parameters
+that their shortest paths read (``ctrl_interval``, ``idle_cap``, ``bucket``
+and secs(``idle_cap``)), up to three cycles behind ``params_o``. An event
+accepted after the swap reaches stage 4 of its lane no sooner than five
+cycles later, so it never reads an old copy.
+
 A passing load takes 42 cycles from the ``CMD`` write to the request, plus the
 drain, plus one cycle. With idle lanes the drain is the S lane's 19 idle
 cycles, and under full traffic it is at most about 100 cycles, so a load

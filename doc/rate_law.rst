@@ -252,9 +252,9 @@ feed the rows. The result equals the formula above.
 Stage  Work
 =====  ====================================================================
 4      Forwarding of the stage-4 fields, OPEN, CLOSE, seeding, recording,
-       r_min. Step decision and the idle test as one compare each against
-       ``t - ctrl_interval`` and ``t - idle_cap - 1``, formed beside the
-       forwarding mux. dt and dt_send.
+       r_min. Step decision and the idle test, each the sign of one sum of
+       three rows, ``t - t_ctrl - ctrl_interval`` and
+       ``t - t_ctrl - idle_cap - 1``. dt and dt_send.
 5      secs(dt) as a pair and secs(dtc) as constant products of dt, with
        the clips selected after the products, dtc times inv as a pair, the
        three ages and their clip, marks aligned to M, ``t - bucket``.
@@ -263,7 +263,8 @@ Stage  Work
        fraction, cd_k, r_int times each age and a and a_def times
        secs(dtc) as pairs, the bucket test, the age floors.
 7      Staleness (the compare folded into the sum of each pair), selection,
-       both adds. r_in times p and times ``cp_k + cd_k`` as pairs, the
+       both adds (the slope and default pairs summed in 17-bit carry-select
+       blocks). r_in times p and times ``cp_k + cd_k`` as pairs, the
        tests ``cd_k + cp_k >= 2^23`` on the unclamped cp_k, and the cut pair
        of the chosen level.
 8      r1: one sum of ``r_in << 24``, the growth pair and ``add << 24``
@@ -288,10 +289,13 @@ built them as carry chains through all 67 bits. Synthesis of the unit alone
 at the slow corner (``make synth-units SYNTH_UNITS=cs_rate``) gives 97,361
 cells, 11,543 of them flops, and the worst path between registers meets the
 2.5 ns clock with 9.5 ps to spare (stage 8, the defaults flag into r1).
-In ``make synth`` of the whole block the unit's worst paths are the slope
-sums of stage 7, at -34 ps and -13 ps. secs(idle_cap) is registered from the
-parameters, one cycle behind them, because synthesis otherwise shared one
-multiplier between it and secs(dt) behind the idle select.
+In ``make synth`` of the whole block the unit's worst paths were the slope
+sums of stage 7, down to -146.5 ps, because synthesis built them as carry
+chains through all 89 bits. They now run in 17-bit carry-select blocks as
+well. secs(idle_cap) is formed from a private copy of
+idle_cap as a pair and summed a cycle later, three cycles behind the
+parameters, because synthesis otherwise shared one multiplier between it and
+secs(dt) behind the idle select.
 
 Forwarding
 ----------

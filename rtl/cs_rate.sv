@@ -37,6 +37,8 @@ module cs_rate
 );
 
   localparam int unsigned LOOP_LEN = S_VINC - S_LOOP;  // cycles from r_in to r'
+  localparam int unsigned CTRL_INTERVAL_W = $bits(params_i.ctrl_interval);
+  localparam int unsigned IDLE_CAP_W = $bits(params_i.idle_cap);
   localparam logic [S_FWD_SEND:1] ENTRY_MASK = {
     {(S_FWD_SEND - LOOP_LEN + 1) {1'b1}}, {(LOOP_LEN - 1) {1'b0}}
   };
@@ -66,6 +68,48 @@ module cs_rate
     if (rate < low) return (low > high) ? high : low;
     if (rate > high) return high;
     return rate;
+  endfunction
+
+  // Sign of a + b + c + 1, or + 2 with plus_two, on MARGIN_W bits. One row of
+  // 3:2 compressors takes the three rows to two, the free low bit of the
+  // carry row takes the second 1, and blocks of MARGIN_BLOCK_W bits are
+  // summed for both carries in and picked by the carry out of the block
+  // below. Synthesis otherwise builds the sum as two carry chains in a row.
+  localparam int unsigned MARGIN_W = T_W + 2;
+  localparam int unsigned MARGIN_BLOCK_W = 17;
+  localparam int unsigned MARGIN_BLOCKS = (MARGIN_W + MARGIN_BLOCK_W - 1) / MARGIN_BLOCK_W;
+  localparam int unsigned MARGIN_PAD_W = MARGIN_BLOCKS * MARGIN_BLOCK_W;
+
+  function automatic logic margin_sign(logic [MARGIN_W-1:0] a, logic [MARGIN_W-1:0] b,
+                                       logic [MARGIN_W-1:0] c, logic plus_two);
+    logic [MARGIN_W-1:0] parity;
+    logic [MARGIN_W-1:0] majority;
+    logic [MARGIN_PAD_W-1:0] sum_row;
+    logic [MARGIN_PAD_W-1:0] carry_row;
+    // Only the sign is read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [MARGIN_PAD_W-1:0] total;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [MARGIN_BLOCK_W:0] without_carry;
+    logic [MARGIN_BLOCK_W:0] with_carry;
+    logic carry;
+    parity = a ^ b ^ c;
+    majority = (a & b) | (a & c) | (b & c);
+    sum_row = MARGIN_PAD_W'(parity);
+    carry_row = MARGIN_PAD_W'({majority, plus_two});
+    carry = 1'b1;
+    total = '0;
+    for (int block = 0; block < MARGIN_BLOCKS; block++) begin
+      without_carry = (MARGIN_BLOCK_W + 1)'(sum_row[block*MARGIN_BLOCK_W+:MARGIN_BLOCK_W])
+          + (MARGIN_BLOCK_W + 1)'(carry_row[block*MARGIN_BLOCK_W+:MARGIN_BLOCK_W]);
+      with_carry = (MARGIN_BLOCK_W + 1)'(sum_row[block*MARGIN_BLOCK_W+:MARGIN_BLOCK_W])
+          + (MARGIN_BLOCK_W + 1)'(carry_row[block*MARGIN_BLOCK_W+:MARGIN_BLOCK_W])
+          + (MARGIN_BLOCK_W + 1)'(1);
+      total[block*MARGIN_BLOCK_W+:MARGIN_BLOCK_W] = carry ? with_carry[MARGIN_BLOCK_W-1:0]
+          : without_carry[MARGIN_BLOCK_W-1:0];
+      carry = carry ? with_carry[MARGIN_BLOCK_W] : without_carry[MARGIN_BLOCK_W];
+    end
+    return total[MARGIN_W-1];
   endfunction
 
   // decode(cap8) / 32, clamped to the derived-floor range
@@ -137,8 +181,8 @@ module cs_rate
   logic is_timed;
   logic seeding;
   logic [ECN_W-1:0] port_mark;
-  logic [T_W:0] ctrl_reach;
-  logic [T_W:0] idle_reach;
+  logic ctrl_short;
+  logic idle_short;
   logic step_due;
   logic idle_gap;
   logic [RATE_INT_W-1:0] open_rate;
@@ -187,13 +231,29 @@ module cs_rate
   assign seeding = is_timed && !held.cfg.seeded;
   assign port_mark = in_issue_i.marks[held.cfg.port];
 
-  // t - interval is formed beside the forwarding mux, so each test below is
-  // one compare against the forwarded t_ctrl.
-  assign ctrl_reach = {1'b0, t_now} - (T_W + 1)'(params_i.ctrl_interval);
-  assign idle_reach = {1'b0, t_now} - (T_W + 1)'(params_i.idle_cap) - 1'b1;
-  assign step_due = (params_i.ctrl_interval == '0)
-      || (!ctrl_reach[T_W] && ctrl_reach[T_W-1:0] >= held.t_ctrl);
-  assign idle_gap = !idle_reach[T_W] && idle_reach[T_W-1:0] >= held.t_ctrl;
+  // Private copies of the two intervals keep the parameter registers' wires
+  // off the tests below. They lag by a cycle, which is safe because a
+  // parameter set is swapped only after the lanes have drained.
+  logic [CTRL_INTERVAL_W-1:0] ctrl_interval_q;
+  logic [IDLE_CAP_W-1:0] idle_cap_q;
+
+  always_ff @(posedge clk_i) begin
+    ctrl_interval_q <= params_i.ctrl_interval;
+    idle_cap_q <= params_i.idle_cap;
+  end
+
+  // Each test is the sign of t - t_ctrl - interval (less one more for the
+  // idle test), so the time, the interval and the forwarded t_ctrl meet in
+  // one sum. t_ctrl is never negative, so a sum at or above 0 also means that
+  // t is at least the interval.
+  assign ctrl_short = margin_sign(
+      MARGIN_W'(t_now), ~MARGIN_W'(held.t_ctrl), ~MARGIN_W'(ctrl_interval_q), 1'b1
+  );
+  assign idle_short = margin_sign(
+      MARGIN_W'(t_now), ~MARGIN_W'(held.t_ctrl), ~MARGIN_W'(idle_cap_q), 1'b0
+  );
+  assign step_due = (ctrl_interval_q == '0) || !ctrl_short;
+  assign idle_gap = !idle_short;
 
   always_comb begin
     unique case (in_issue_i.mode)

@@ -46,6 +46,7 @@ module cs_rate_step
   // Formats
   localparam int unsigned AGE_W = 40;  // ages and dt clipped to 2^40 - 1 ns
   localparam int unsigned IDLE_W = $bits(params_i.idle_cap);
+  localparam int unsigned BUCKET_W = $bits(params_i.bucket);
   localparam int unsigned INV_W = $bits(derived_i.inv_ss);
   localparam int unsigned INV_NS_W = 31;
   localparam int unsigned SECS_SHIFT = 28;
@@ -81,6 +82,8 @@ module cs_rate_step
   localparam int unsigned SAVE_W = 90;
   localparam int unsigned SAVE_ROWS = 72;
   localparam int unsigned SAVE_LEVELS = 10;  // 3:2 levels that take 72 rows to 2
+  localparam int unsigned PAIR_BLOCKS = (SAVE_W + BLOCK_W - 1) / BLOCK_W;
+  localparam int unsigned PAIR_PAD_W = PAIR_BLOCKS * BLOCK_W;
   localparam int unsigned GROWTH_FULL_W = IDLE_W + INV_W;
   localparam int unsigned SLOPE_FULL_W = RATE_W + SECS_IDLE_W;
   localparam int unsigned DEFAULT_FULL_W = RATE_INT_W + SECS_IDLE_W;
@@ -143,6 +146,34 @@ module cs_rate_step
     return '{carry_row: level[1], sum_row: level[0]};
   endfunction
 
+  // a + b in blocks of BLOCK_W bits, each summed for both carries in and
+  // picked by the carry out of the block below, for the products that leave
+  // carry-save form outside the loop
+  function automatic save_row_t pair_sum(save_row_t a, save_row_t b);
+    logic [PAIR_PAD_W-1:0] a_padded;
+    logic [PAIR_PAD_W-1:0] b_padded;
+    logic [BLOCK_W:0] without_carry;
+    logic [BLOCK_W:0] with_carry;
+    logic carry;
+    // The padding above the sum is dropped.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PAIR_PAD_W-1:0] total;
+    /* verilator lint_on UNUSEDSIGNAL */
+    a_padded = PAIR_PAD_W'(a);
+    b_padded = PAIR_PAD_W'(b);
+    carry = 1'b0;
+    total = '0;
+    for (int block = 0; block < PAIR_BLOCKS; block++) begin
+      without_carry = (BLOCK_W + 1)'(a_padded[block*BLOCK_W+:BLOCK_W])
+          + (BLOCK_W + 1)'(b_padded[block*BLOCK_W+:BLOCK_W]);
+      with_carry = (BLOCK_W + 1)'(a_padded[block*BLOCK_W+:BLOCK_W])
+          + (BLOCK_W + 1)'(b_padded[block*BLOCK_W+:BLOCK_W]) + (BLOCK_W + 1)'(1);
+      total[block*BLOCK_W+:BLOCK_W] = carry ? with_carry[BLOCK_W-1:0] : without_carry[BLOCK_W-1:0];
+      carry = carry ? with_carry[BLOCK_W] : without_carry[BLOCK_W];
+    end
+    return total[SAVE_W-1:0];
+  endfunction
+
   // Rows of a times b, one for each of the low count bits of b
   function automatic save_row_t [SAVE_ROWS-1:0] product_rows(save_row_t a, logic [SAVE_ROWS-1:0] b,
                                                              int unsigned count);
@@ -158,18 +189,27 @@ module cs_rate_step
   // Stage 5
   // ---------------------------------------------------------------------------
 
-  logic  [     IDLE_W-1:0] dt_capped;
-  logic  [      INV_W-1:0] growth_inverse;
-  logic  [     FULL_W-1:0] full_scale;
-  logic  [      ECE_W-1:0] m_ece;
-  logic  [      ECE_W-1:0] m_loc;
-  logic  [     FULL_W-1:0] align_shift;
-  save_t                   secs_save;
-  logic  [   SECS_SHIFT:0] secs_low;
-  logic  [SECS_IDLE_W-1:0] secs_capped;
-  logic  [SECS_IDLE_W-1:0] secs_idle;
-  logic  [SECS_IDLE_W-1:0] secs_idle_q;
-  save_t                   growth_save;
+  logic      [     IDLE_W-1:0] dt_capped;
+  logic      [      INV_W-1:0] growth_inverse;
+  logic      [     FULL_W-1:0] full_scale;
+  logic      [      ECE_W-1:0] m_ece;
+  logic      [      ECE_W-1:0] m_loc;
+  logic      [     FULL_W-1:0] align_shift;
+  save_t                       secs_save;
+  logic      [   SECS_SHIFT:0] secs_low;
+  logic      [SECS_IDLE_W-1:0] secs_capped;
+  logic      [SECS_IDLE_W-1:0] secs_idle;
+  logic      [SECS_IDLE_W-1:0] secs_idle_q;
+  logic      [     IDLE_W-1:0] idle_cap_q;
+  logic      [   BUCKET_W-1:0] bucket_q;
+  save_t                       growth_save;
+
+  save_t                       secs_idle_save;
+  save_t                       secs_idle_save_q;
+  // The fraction below the second is dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  save_row_t                   secs_idle_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // min(m, M) << (15 - m_shift), which is at most 2^15. The proportional
   // product then has its binary point at a fixed bit for every M.
@@ -189,15 +229,28 @@ module cs_rate_step
   assign secs_low = (SECS_SHIFT + 1)'(secs_save.sum_row[SECS_SHIFT-1:0])
       + (SECS_SHIFT + 1)'(secs_save.carry_row[SECS_SHIFT-1:0]);
   assign secs_capped = SECS_IDLE_W'((64'(dt_i[IDLE_W-1:0]) * 64'(NS_TO_SECS)) >> SECS_SHIFT);
-  assign secs_idle = SECS_IDLE_W'((64'(params_i.idle_cap) * 64'(NS_TO_SECS)) >> SECS_SHIFT);
+  // secs(idle_cap) takes two cycles, a pair and then its sum, and is
+  // registered three cycles behind the parameters, which change only while
+  // the engine is idle. Synthesis otherwise shares one multiplier between it
+  // and secs(dt) behind the idle select. The private copies of idle_cap and
+  // the bucket length keep the parameter registers' wires off these products
+  // and sums.
+  assign secs_idle_save = carry_save(
+      product_rows(SAVE_W'(idle_cap_q), SAVE_ROWS'(NS_TO_SECS), INV_NS_W), INV_NS_W
+  );
+  assign secs_idle_full = pair_sum(secs_idle_save_q.sum_row, secs_idle_save_q.carry_row);
+  assign secs_idle = SECS_IDLE_W'(secs_idle_full >> SECS_SHIFT);
 
-  // secs(idle_cap) is registered, one cycle behind the parameters, which
-  // change only while the engine is idle. Synthesis otherwise shares one
-  // multiplier between it and secs(dt) behind the idle select.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      idle_cap_q <= '0;
+      bucket_q <= '0;
+      secs_idle_save_q <= '0;
       secs_idle_q <= '0;
     end else begin
+      idle_cap_q <= params_i.idle_cap;
+      bucket_q <= params_i.bucket;
+      secs_idle_save_q <= secs_idle_save;
       secs_idle_q <= secs_idle;
     end
   end
@@ -264,7 +317,7 @@ module cs_rate_step
       s6_mark_ece <= aligned_mark(m_ece, full_scale, align_shift);
       s6_mark_loc <= aligned_mark(m_loc, full_scale, align_shift);
       s6_t <= t_i;
-      s6_bucket_reach <= {1'b0, t_i} - (T_W + 1)'(params_i.bucket);
+      s6_bucket_reach <= {1'b0, t_i} - (T_W + 1)'(bucket_q);
       s6_r_min <= r_min_i;
       s6_idle <= idle_i;
       s6_slow_start <= !sig_i.ss_done;
@@ -360,7 +413,7 @@ module cs_rate_step
   assign cap_floor = AGE_W'(params_i.fb_floor) << CAP_STALE_SHIFT;
 
   // elapsed(t, t_bkt) >= bucket, against t - bucket formed at stage 5
-  assign bucket_due = (params_i.bucket == '0)
+  assign bucket_due = (bucket_q == '0)
       || (!s6_bucket_reach[T_W] && s6_bucket_reach[T_W-1:0] >= t_bkt_i);
 
   assign fb_age_save = age_save(r_int, s6_age_fb);
@@ -534,8 +587,10 @@ module cs_rate_step
   assign ece_half = (prop_ece + (PROP_HIGH_W + 1)'(s7_deriv_ece)) >= (PROP_HIGH_W + 1)'(HALF);
   assign loc_half = (prop_loc + (PROP_HIGH_W + 1)'(s7_deriv_loc)) >= (PROP_HIGH_W + 1)'(HALF);
 
-  assign slope_full = s7_slope_sum + s7_slope_carry;
-  assign default_full = s7_default_sum + s7_default_carry;
+  assign slope_full = SLOPE_FULL_W'(pair_sum(SAVE_W'(s7_slope_sum), SAVE_W'(s7_slope_carry)));
+  assign default_full = DEFAULT_FULL_W'(pair_sum(
+      SAVE_W'(s7_default_sum), SAVE_W'(s7_default_carry)
+  ));
   assign add_fresh = ADD_W'(slope_full >> SLOPE_SHIFT);
   assign add_default = ADD_W'(default_full >> (SLOPE_SHIFT - RATE_FRAC_W));
 
