@@ -115,8 +115,7 @@ The whole step is one cycle. Stage 12 forms ``V + inc``, ``V + burst``,
 ``inc > burst`` and ``inc < burst`` in parallel and selects one of them, so
 ``V + min(burst, inc)`` is a choice between two sums rather than a sum
 behind a choice. The compares read only registers and run beside the
-forwarding mux of V. These sums, and the lead and ``F + bytes`` of stage 13,
-run in the same carry-select blocks as the sums of stage 11.
+forwarding mux of V.
 
 The two products are too deep for one cycle behind the scaling of r_in, so
 the scaling runs in cs_rate beside the rate loop and ``r_ns`` and the clipped

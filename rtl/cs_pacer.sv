@@ -153,11 +153,11 @@ module cs_pacer
     return '{carry_row: level[1], sum_row: level[0]};
   endfunction
 
-  // a + b + carry_in in blocks of SUM_BLOCK_W bits, each block summed for
-  // both carries in and picked by the carry out of the block below. We write
-  // the adder out because synthesis builds a plain sum as a long carry chain.
-  // Narrower sums pass their operands zero-extended and read the low bits.
-  function automatic save_row_t block_sum(save_row_t a, save_row_t b, logic carry_in);
+  // The two rows of a pair added in blocks of SUM_BLOCK_W bits, each block
+  // summed for both carries in and picked by the carry out of the block
+  // below. We write the adder out because synthesis builds a plain sum of
+  // this width as a long carry chain.
+  function automatic save_row_t pair_sum(save_t pair);
     logic [SUM_BLOCKS*SUM_BLOCK_W-1:0] a_padded;
     logic [SUM_BLOCKS*SUM_BLOCK_W-1:0] b_padded;
     // The padding above the sum is dropped.
@@ -167,9 +167,9 @@ module cs_pacer
     logic [SUM_BLOCK_W:0] without_carry;
     logic [SUM_BLOCK_W:0] with_carry;
     logic carry;
-    a_padded = (SUM_BLOCKS * SUM_BLOCK_W)'(a);
-    b_padded = (SUM_BLOCKS * SUM_BLOCK_W)'(b);
-    carry = carry_in;
+    a_padded = (SUM_BLOCKS * SUM_BLOCK_W)'(pair.sum_row);
+    b_padded = (SUM_BLOCKS * SUM_BLOCK_W)'(pair.carry_row);
+    carry = 1'b0;
     total = '0;
     for (int block = 0; block < SUM_BLOCKS; block++) begin
       without_carry = (SUM_BLOCK_W + 1)'(a_padded[block*SUM_BLOCK_W+:SUM_BLOCK_W])
@@ -323,8 +323,8 @@ module cs_pacer
   logic [VT_W-1:0] burst_q;
   logic idle_q;
 
-  assign increment_full = block_sum(increment_save_q.sum_row, increment_save_q.carry_row, 1'b0);
-  assign service_full = block_sum(service_save_q.sum_row, service_save_q.carry_row, 1'b0);
+  assign increment_full = pair_sum(increment_save_q);
+  assign service_full = pair_sum(service_save_q);
   assign increment = VT_W'(increment_full >> SERVICE_SHIFT);
   assign service = VT_W'(service_full >> SERVICE_SHIFT);
   assign packet = VT_W'(op11_q.issue.bytes) << BYTE_FRAC_W;
@@ -407,8 +407,6 @@ module cs_pacer
   logic [VT_W:0] finish_lead;
   logic finish_high_same;
   logic finish_high_next;
-  save_row_t [SAVE_ROWS-1:0] margin_rows;
-  save_t margin_save;
   logic [VT_W-1:0] past_margin;
   logic [VT_W-1:0] plain_vt;
   logic [VT_W-1:0] credit_vt;
@@ -442,7 +440,7 @@ module cs_pacer
   assign finish = idle_row.finish;
   // Ahead on the 82-bit values, split as at stage 13 so that the high bits
   // are compared beside the 64-bit subtract
-  assign finish_lead = (VT_W + 1)'(block_sum(SAVE_W'(finish), SAVE_W'(~{1'b0, vt_old}), 1'b1));
+  assign finish_lead = {1'b0, finish} - {1'b0, vt_old};
   assign finish_high_same = idle_row.binding.finish_high == vt_high_old;
   assign finish_high_next = idle_row.binding.finish_high == vt_high_old + VT_HIGH_W'(1);
   assign finish_ahead = finish_valid && !finish_lead[VT_W-1]
@@ -452,22 +450,10 @@ module cs_pacer
   // registers, so they run beside the forwarding mux of V.
   assign margin_positive = increment_q > burst_q;
   assign increment_short = increment_q < burst_q;
-  // Every sum below runs in carry-select blocks. The margin is
-  // F + ~V + ~inc + burst + 2, reduced to a pair first.
-  always_comb begin
-    margin_rows = '0;
-    margin_rows[0] = SAVE_W'(finish);
-    margin_rows[1] = SAVE_W'(~vt_old);
-    margin_rows[2] = SAVE_W'(~increment_q);
-    margin_rows[3] = SAVE_W'(burst_q);
-    margin_rows[4] = SAVE_W'(2);
-  end
-
-  assign margin_save = carry_save(margin_rows, 5);
-  assign past_margin = VT_W'(block_sum(margin_save.sum_row, margin_save.carry_row, 1'b0));
-  assign plain_vt = VT_W'(block_sum(SAVE_W'(vt_old), SAVE_W'(increment_q), 1'b0));
-  assign credit_vt = VT_W'(block_sum(SAVE_W'(finish), SAVE_W'(burst_q), 1'b0));
-  assign burst_vt = VT_W'(block_sum(SAVE_W'(vt_old), SAVE_W'(burst_q), 1'b0));
+  assign past_margin = finish - vt_old - increment_q + burst_q;
+  assign plain_vt = vt_old + increment_q;
+  assign credit_vt = finish + burst_q;
+  assign burst_vt = vt_old + burst_q;
   assign short_vt = increment_short ? plain_vt : burst_vt;
 
   always_comb begin
@@ -591,14 +577,14 @@ module cs_pacer
   // A carry and a borrow together need V below 2^57 and the low lead below
   // 2^63, which cannot both hold, so that case never reads as ahead.
   assign tag_finish = {flow_old.binding.finish_high, flow_old.finish};
-  assign tag_lead = (VT_W + 1)'(block_sum(SAVE_W'(flow_old.finish), SAVE_W'(~{1'b0, vt}), 1'b1));
+  assign tag_lead = {1'b0, flow_old.finish} - {1'b0, vt};
   assign high_same = flow_old.binding.finish_high == vt_high_base;
   assign high_next = flow_old.binding.finish_high == vt_high_base + VT_HIGH_W'(1);
   assign tag_ahead = tag_valid && !tag_lead[VT_W-1]
       && ((vt_carry ^ tag_lead[VT_W]) ? high_next : !vt_carry && high_same);
   assign bytes_scaled = VT_W'(op13_q.issue.bytes) << BYTE_FRAC_W;
-  assign finish_tag_sum = VT_EXT_W'(block_sum(SAVE_W'(tag_finish), SAVE_W'(bytes_scaled), 1'b0));
-  assign vt_sum = (VT_W + 1)'(block_sum(SAVE_W'(vt), SAVE_W'(bytes_scaled), 1'b0));
+  assign finish_tag_sum = tag_finish + VT_EXT_W'(bytes_scaled);
+  assign vt_sum = {1'b0, vt} + (VT_W + 1)'(bytes_scaled);
   assign finish_new = tag_ahead ? finish_tag_sum
       : {vt_high_base + VT_HIGH_W'(vt_carry) + VT_HIGH_W'(vt_sum[VT_W]), vt_sum[VT_W-1:0]};
 
