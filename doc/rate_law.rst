@@ -286,9 +286,12 @@ The sums of stages 8 and 9 that feed the clamp (``3 * r1 + r_bkt``, the two
 compares and the two differences) are written as carry-select adders of
 17-bit blocks behind one row of 3:2 compressors, because synthesis otherwise
 built them as carry chains through all 67 bits. Synthesis of the unit alone
-at the slow corner (``make synth-units SYNTH_UNITS=cs_rate``) gives 97,361
-cells, 11,543 of them flops, and the worst path between registers meets the
-2.5 ns clock with 9.5 ps to spare (stage 8, the defaults flag into r1).
+at the slow corner (``make synth-units SYNTH_UNITS=cs_rate``) gives 102,037
+cells, 12,310 of them flops. The worst path between registers misses the
+2.5 ns clock by 12.7 ps (the scaled r' of position 10 into the output
+register at stage 9), and the worst path overall misses it by 140.0 ps, from
+the operation's input into the stage-4 record. The unit run puts 500 ps of
+input delay on that port, which cs_ctxmem drives from a register.
 In ``make synth`` of the whole block the unit's worst paths were the slope
 sums of stage 7, down to -146.5 ps, because synthesis built them as carry
 chains through all 89 bits. They now run in 17-bit carry-select blocks as
