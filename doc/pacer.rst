@@ -143,7 +143,7 @@ The record carries ``r_ns`` four times and ``dt`` twice, and the pacer keeps
 two copies of ``idle_cap``. The rows of each product are split in two halves
 with their own copy of ``r_ns``, and each half of ``r_ns`` reads its own copy
 of ``dt`` (or ``idle_cap``), so that no register bit drives more than about
-32 rows. The copies of ``idle_cap`` lag the parameter set by a cycle, which
+32 AND gates. The copies of ``idle_cap`` lag the parameter set by a cycle, which
 is safe because a set is swapped only after the lanes drain.
 The forwarding picks of stages 12, 13 and 17 are registered a stage early,
 with one copy per word (or half word) of the field they select, and the wait

@@ -231,7 +231,7 @@ module cs_pacer
   // pair by a tree of 3:2 compressors, so no multiplier encodes an operand on
   // this path. Stage 11 adds each pair. Every row reads one of two copies of
   // r_in, and each half of r_in its own copy of dt and idle_cap, so that no
-  // register bit drives more than about 32 rows.
+  // register bit drives more than about 32 AND gates.
   if (RATE_NS_COPIES < 3) begin : g_bad_copies
     $error("cs_pacer: the products need four copies of r_in");
   end
