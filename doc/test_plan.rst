@@ -490,11 +490,14 @@ in the requirements.
        issues)
    * - ``review_hold_load``
      - PARAM_LOADs that alternate between the default set and one with
-       ``ctrl_interval`` = 4 ms and ``w_min`` = 2^22 ns. Two sends and two
-       rx_pkt of one context, 2 ms and 2^21 ns apart, go 1 to 5 cycles after
-       the swap, and ``HOLD_S`` and ``HOLD_R`` must count the holds of the
-       set in force. Pairs exactly one spacing apart and one ns short follow.
-     - Issue hold, the PARAM_LOAD rule of :doc:`interface`
+       ``ctrl_interval`` = 4 ms, ``w_min`` = 2^22 ns, ``bucket`` = 20 ms and
+       ``idle_cap`` = 30 ms. Two sends and two rx_pkt of one context, 2 ms
+       and 2^21 ns apart and 40 ms after the pair before, go 1 to 5 cycles
+       after the swap. ``HOLD_S`` and ``HOLD_R`` must count the holds of the
+       set in force, and the rows must show its control steps and idle
+       credit. Pairs exactly one spacing apart and one ns short follow.
+     - Issue hold, the PARAM_LOAD rule of :doc:`interface`, private
+       parameter copies
      - Written
    * - ``review_hold_top``
      - Pairs of one NOP aggregate and one receiver context at t_ns =

@@ -26,8 +26,8 @@ class cs_test_review_hold_load extends cs_test;
     @(env.sampled);
     while (!env.obs.quiesce_ack) @(env.sampled);
     ack = env.cycle;
-    t_send += 64'd20_000_000;
-    t_rx += 64'd20_000_000;
+    t_send += 64'd40_000_000;
+    t_rx += 64'd40_000_000;
     env.send(CTX, FLOW, 1500, t_send, ack + 64'(first_offset[pair]));
     env.rx(CTX, 40, 137, 1500, t_rx, ack + 64'(first_offset[pair]));
     env.send(CTX, FLOW, 1500, t_send + 64'd2_000_000, ack + 64'(second_offset[pair]));
@@ -55,10 +55,13 @@ class cs_test_review_hold_load extends cs_test;
     bit spaced;
 
     // Pairs 2 ms apart in send time and 2^21 ns in receive time are spaced under the
-    // defaults and not under the wide set
+    // defaults and not under the wide set. The 40 ms before each pair is an idle gap under
+    // the wide set only.
     sets[0] = CS_PARAM_DEFAULT;
     sets[0].ctrl_interval = 32'd4_000_000;
     sets[0].w_min = 33'd4_194_304;
+    sets[0].bucket = 32'd20_000_000;
+    sets[0].idle_cap = 32'd30_000_000;
     sets[1] = CS_PARAM_DEFAULT;
 
     open_ok(CTX, MODE_MBECN, 1);
