@@ -1,11 +1,11 @@
 // Egress lane: port mark, busy-period capacity estimator and the quarter-log2
 // capacity code, one observation per cycle. The mark is formed and published
-// in the issue cycle. The window state is updated in stage 1 and the estimate
-// in stage 7, each read a stage ahead with the write of the next stage
-// forwarded, and the code follows in stage 8. cs_evq issues two observations
-// of one port at least two cycles apart, so no other write is pending. The
-// response leaves E_LATENCY - 1 cycles after issue with the code of every
-// older observation.
+// in the issue cycle. The window state is read in the issue cycle and written
+// in stage 1, the estimate is read in stage 6 with the write of stage 8
+// forwarded and filtered in stage 7, and the code follows in stage 8. cs_evq
+// issues two observations of one port at least two cycles apart, so no other
+// write is pending. The response leaves E_LATENCY - 1 cycles after issue with
+// the code of every older observation.
 module cs_egress
   import cs_pkg::*;
 #(
@@ -19,8 +19,6 @@ module cs_egress
     input  cs_param_t                                    params_i,
     input  logic           [NUM_PORT_MAX-1:0]            mark_en_i,
     input  logic           [NUM_PORT_MAX-1:0]            stamp_en_i,
-    input  logic                                         next_valid_i,
-    input  logic           [      PORT_W-1:0]            next_port_i,
     input  logic                                         in_valid_i,
     input  cs_egress_obs_t                               in_obs_i,
     output logic                                         rsp_valid_o,
@@ -161,17 +159,15 @@ module cs_egress
   cs_egress_window #(
       .ELAPSED_W(ELAPSED_W)
   ) u_window (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .params_i    (params_i),
-      .next_valid_i(next_valid_i),
-      .next_port_i (next_port_i),
-      .valid_i     (in_valid_i),
-      .obs_i       (in_obs_i),
-      .close_o     (close),
-      .both_busy_o (both_busy),
-      .elapsed_o   (elapsed),
-      .delta_o     (delta)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .params_i   (params_i),
+      .valid_i    (in_valid_i),
+      .obs_i      (in_obs_i),
+      .close_o    (close),
+      .both_busy_o(both_busy),
+      .elapsed_o  (elapsed),
+      .delta_o    (delta)
   );
 
   always_ff @(posedge clk_i) begin
@@ -389,9 +385,9 @@ module cs_egress
       && s7_est_q == est_q[lane_q[HOME_EST].port])
   else $error("estimate read ahead differs from the port's estimate");
 
-  // The window and the estimate are each read a stage ahead with only the
-  // next stage's write forwarded, so cs_evq holds an observation of the port
-  // that issued in the cycle before.
+  // The window is read with no bypass and the estimate with only the stage-8
+  // write forwarded, so cs_evq holds an observation of the port that issued
+  // in the cycle before.
   port_spacing_a :
   assert property (in_valid_i && $past(in_valid_i) |-> in_obs_i.port != $past(in_obs_i.port))
   else $error("observations of port %0d in consecutive cycles", $sampled(in_obs_i.port));

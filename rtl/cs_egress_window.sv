@@ -1,10 +1,9 @@
-// Window state of the egress capacity estimator, one window per port. The
-// port's window is read in the acceptance cycle, a cycle ahead of issue, with
-// the write of stage 1 forwarded. Stage 0 forms every test of the fold
-// decision, the window length and the drained bytes from that read alone, and
-// stage 1 decides from the registered results and writes the window back.
-// Two observations of one port issue at least two cycles apart, so the write
-// of one always reaches the read of the next.
+// Window state of the egress capacity estimator, one window per port. Stage 0
+// reads the issued port's window and forms every test of the fold decision,
+// the window length and the drained bytes from it, and stage 1 decides from
+// the registered results and writes the window back. Two observations of one
+// port issue at least two cycles apart, so the write of one has landed before
+// the next one reads.
 module cs_egress_window
   import cs_pkg::*;
 #(
@@ -19,8 +18,6 @@ module cs_egress_window
     /* verilator lint_off UNUSEDSIGNAL */
     input  cs_param_t                      params_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                           next_valid_i,
-    input  logic           [   PORT_W-1:0] next_port_i,
     input  logic                           valid_i,
     // The mark fields are not used here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -102,8 +99,8 @@ module cs_egress_window
 
   // A balance after one counted observation. Only the low nibble adds, and
   // the upper part is taken as it is, one more or one less, by the nibble's
-  // carry and the sign of the step. A ripple over all BALANCE_W bits, behind
-  // the read, misses the clock.
+  // carry and the sign of the step. The upper part steps through the select
+  // adder because a ripple over its 32 bits, behind the read, misses the clock.
   function automatic logic signed [BALANCE_W-1:0] counted(
       input logic signed [BALANCE_W-1:0] balance, input logic counting, input logic empty);
     logic [3:0] step;
@@ -115,8 +112,8 @@ module cs_egress_window
     step      = !counting ? 4'd0 : empty ? EMPTY_STEP[3:0] : BUSY_STEP[3:0];
     low       = {1'b0, balance[3:0]} + {1'b0, step};
     high      = balance[BALANCE_W-1:4];
-    high_up   = high + 1'b1;
-    high_down = high - 1'b1;
+    high_up   = (BALANCE_W - 4)'(select_sum(SUM_W'(high), '0, 1'b1));
+    high_down = (BALANCE_W - 4)'(select_sum(SUM_W'(high), SUM_W'({(BALANCE_W - 4) {1'b1}}), 1'b0));
     if (counting && !empty && low[4]) begin
       high = high_up;
     end else if (counting && empty && !low[4]) begin
@@ -143,25 +140,14 @@ module cs_egress_window
   window_t                    written;
 
   // ---------------------------------------------------------------------------
-  // Acceptance cycle: window read ahead
+  // Stage 0: window read, tests and the counted window
   // ---------------------------------------------------------------------------
 
   logic                       s1_valid_q;
   logic    [      PORT_W-1:0] s1_port_q;
-  window_t                    read_q;
+  window_t                    read_window;
 
-  // The read takes the write of the stage-1 observation, which lands at the
-  // end of this cycle. An observation of the same port is never in stage 0
-  // while its predecessor is in stage 1, so no other write is pending.
-  always_ff @(posedge clk_i) begin
-    if (next_valid_i) begin
-      read_q <= (s1_valid_q && s1_port_q == next_port_i) ? written : window_q[next_port_i];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 0: tests and the counted window
-  // ---------------------------------------------------------------------------
+  assign read_window = window_q[obs_i.port];
 
   logic        [      T_W-1:0] s1_t_q;
   logic        [  DRAIN_W-1:0] s1_bytes_q;
@@ -196,10 +182,10 @@ module cs_egress_window
   // counter, and the balance (observations minus eight per empty one) with
   // it. Both are counted here, and stage 1 only picks them.
   assign need = NEED_W'(obs_i.queued) + NEED_W'(params_i.est_pkts);
-  assign counting = (read_q.fill != '1);
-  assign fill_next = read_q.fill + FILL_W'(counting);
-  assign enough = ({1'b0, read_q.fill} + (FILL_W + 1)'(counting)) >= (FILL_W + 1)'(need);
-  assign balance_next = counted(read_q.balance, counting, obs_i.queued == '0);
+  assign counting = (read_window.fill != '1);
+  assign fill_next = read_window.fill + FILL_W'(counting);
+  assign enough = ({1'b0, read_window.fill} + (FILL_W + 1)'(counting)) >= (FILL_W + 1)'(need);
+  assign balance_next = counted(read_window.balance, counting, obs_i.queued == '0);
 
   // Observations arrive in timestamp order, so t_ns is never below the start
   // or the last fold of its window. Each elapsed time is split at ELAPSED_W
@@ -215,34 +201,36 @@ module cs_egress_window
   logic [ TEST_W-1:0] stale_sum;
   logic [ TEST_W-1:0] late_sum;
 
-  assign since_start = since(obs_i.t_ns[ELAPSED_W-1:0], read_q.start[ELAPSED_W-1:0]);
-  assign since_fold = since(obs_i.t_ns[ELAPSED_W-1:0], read_q.fold[ELAPSED_W-1:0]);
+  assign since_start = since(obs_i.t_ns[ELAPSED_W-1:0], read_window.start[ELAPSED_W-1:0]);
+  assign since_fold = since(obs_i.t_ns[ELAPSED_W-1:0], read_window.fold[ELAPSED_W-1:0]);
   assign start_long = beyond(
-      obs_i.t_ns[T_W-1:ELAPSED_W], read_q.start[T_W-1:ELAPSED_W], since_start[ELAPSED_W]
+      obs_i.t_ns[T_W-1:ELAPSED_W], read_window.start[T_W-1:ELAPSED_W], since_start[ELAPSED_W]
   );
   assign fold_long = beyond(
-      obs_i.t_ns[T_W-1:ELAPSED_W], read_q.fold[T_W-1:ELAPSED_W], since_fold[ELAPSED_W]
+      obs_i.t_ns[T_W-1:ELAPSED_W], read_window.fold[T_W-1:ELAPSED_W], since_fold[ELAPSED_W]
   );
 
   // length - est_stale - 1 and gap - fold_spacing
   assign stale_sum = sum_of_three(
       TEST_W'(obs_i.t_ns[ELAPSED_W-1:0]),
-      ~TEST_W'(read_q.start[ELAPSED_W-1:0]),
+      ~TEST_W'(read_window.start[ELAPSED_W-1:0]),
       ~TEST_W'(params_i.est_stale),
       1'b0
   );
   assign late_sum = sum_of_three(
       TEST_W'(obs_i.t_ns[ELAPSED_W-1:0]),
-      ~TEST_W'(read_q.fold[ELAPSED_W-1:0]),
+      ~TEST_W'(read_window.fold[ELAPSED_W-1:0]),
       ~TEST_W'(params_i.fold_spacing),
       1'b1
   );
 
   assign stale = start_long || reaches(stale_sum, since_start[ELAPSED_W]);
   assign late = fold_long || reaches(late_sum, since_fold[ELAPSED_W]);
-  assign empty_window = (obs_i.t_ns == read_q.start);
+  assign empty_window = (obs_i.t_ns == read_window.start);
   assign length = since_start[ELAPSED_W-1:0];
-  assign delta = DRAIN_W'(select_sum(SUM_W'(obs_i.drained_bytes), SUM_W'(~read_q.bytes), 1'b1));
+  assign delta = DRAIN_W'(select_sum(
+      SUM_W'(obs_i.drained_bytes), SUM_W'(~read_window.bytes), 1'b1
+  ));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -258,7 +246,7 @@ module cs_egress_window
       s1_t_q            <= obs_i.t_ns;
       s1_bytes_q        <= obs_i.drained_bytes;
       s1_queued_q       <= obs_i.queued;
-      s1_window_q       <= read_q;
+      s1_window_q       <= read_window;
       s1_fill_next_q    <= fill_next;
       s1_balance_next_q <= balance_next;
       s1_stale_q        <= stale;
@@ -339,24 +327,16 @@ module cs_egress_window
       )) begin : g_width_check
     $error("cs_egress_window: ELAPSED_W must exceed the spacing fields");
   end
-  if (SUM_W % BLOCK_W != 0 || SUM_W < TEST_W || SUM_W < DRAIN_W) begin : g_sum_check
+  if (SUM_W % BLOCK_W != 0 || SUM_W < TEST_W || SUM_W < DRAIN_W || SUM_W < BALANCE_W) begin : g_sum_check
     $error("cs_egress_window: the select adder is narrower than its operands");
   end
 
-  // The port comes a cycle ahead, and the window read then is the port's
-  // window as stage 1 leaves it.
-  port_ahead_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $past(
-      next_valid_i
-  ) && $past(
-      next_port_i
-  ) == obs_i.port)
-  else $error("observation without its port given ahead");
-
-  read_ahead_a :
+  // The window is read without a bypass, so the port read in stage 0 must not
+  // be the one that stage 1 writes at the end of this cycle.
+  window_written_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i && !(s1_valid_q && s1_port_q == obs_i.port) |-> read_q == window_q[obs_i.port])
-  else $error("window read ahead differs from the port's window");
+      valid_i && s1_valid_q |-> obs_i.port != s1_port_q)
+  else $error("port %0d window read while its write is pending", $sampled(obs_i.port));
 
   // The balance never exceeds the count of observations in the window.
   for (genvar p = 0; p < NUM_PORT_MAX; p++) begin : g_port_checks

@@ -41,8 +41,6 @@ module cs_evq
     output cs_r_issue_t                                  r_issue_o,
     output logic                                         e_valid_o,
     output cs_egress_obs_t                               e_obs_o,
-    output logic                                         e_next_valid_o,
-    output logic           [      PORT_W-1:0]            e_next_port_o,
     input  logic           [       CTX_W-1:0]            scrub_send_idx_i,
     input  logic           [      FLOW_W-1:0]            scrub_flow_idx_i,
     input  logic           [       CTX_W-1:0]            scrub_recv_idx_i,
@@ -660,16 +658,13 @@ module cs_evq
   // Observations issue in acceptance order, one per cycle, and one whose port
   // issued in the previous cycle waits a cycle. cs_egress then has two cycles
   // for the read, update and write of a port's window.
-  logic                                  e_candidate;
-  logic                                  e_arrival;
-  egress_obs_t                           e_candidate_obs;
-  logic                                  e_hold;
-  logic                                  e_take;
-  logic                                  e_issued_q;
-  logic        [ PORT_W-1:0]             e_port_q;
-  logic        [COUNT_W-1:0]             e_remaining;
-  logic        [  DEPTH-1:0][PORT_W-1:0] e_queued_port_q;
-  logic        [ PORT_W-1:0]             e_staying_port;
+  logic                     e_candidate;
+  logic                     e_arrival;
+  egress_obs_t              e_candidate_obs;
+  logic                     e_hold;
+  logic                     e_take;
+  logic                     e_issued_q;
+  logic        [PORT_W-1:0] e_port_q;
 
   assign e_arrival = egr_empty;
   assign e_candidate = !egr_empty || egr_checked;
@@ -701,33 +696,6 @@ module cs_evq
     e_obs_o.pkt_cap8      = e_candidate_obs.pkt_cap8;
     e_obs_o.t_ns          = e_candidate_obs.t_ns;
   end
-
-  // The port of next cycle's candidate goes to the lane ahead, where it reads
-  // the port's window in this cycle. The candidate is the queue head after
-  // this cycle's pop, else this cycle's arrival if it waits, else the
-  // transfer on the port now, whose port field is used before its checks.
-  // A read for a candidate that is held or discarded is simply not used.
-  assign e_remaining = egr_count - COUNT_W'(egr_pop);
-
-  always_ff @(posedge clk_i) begin
-    for (int k = 0; k < DEPTH; k++) begin
-      if (egr_push && e_remaining == COUNT_W'(k)) begin
-        e_queued_port_q[k] <= egr_arrival.port;
-      end else if (egr_pop && k + 1 < DEPTH) begin
-        e_queued_port_q[k] <= e_queued_port_q[k+1];
-      end
-    end
-  end
-
-  if (DEPTH > 1) begin : g_staying_port
-    assign e_staying_port = egr_pop ? e_queued_port_q[1] : e_queued_port_q[0];
-  end else begin : g_staying_port_single
-    assign e_staying_port = e_queued_port_q[0];
-  end
-
-  assign e_next_valid_o = (e_remaining != '0) || egr_push || egr_valid_i;
-  assign e_next_port_o = (e_remaining != '0) ? e_staying_port
-      : egr_push ? egr_arrival.port : egr_obs_i.port;
 
   // ---------------------------------------------------------------------------
   // Quiesce
@@ -840,14 +808,6 @@ module cs_evq
   egress_hold_once_a :
   assert property (e_valid_o && egr_empty && egr_checked |-> !$past(e_hold))
   else $error("an arrival issued while an older observation was held");
-
-  egress_next_a :
-  assert property (e_valid_o |-> $past(e_next_valid_o) && $past(e_next_port_o) == e_obs_o.port)
-  else $error("egress issue without its port given ahead");
-
-  egress_port_copy_a :
-  assert property (!egr_empty |-> e_queued_port_q[0] == egr_head.port)
-  else $error("egress_obs port copy differs from the queue head");
 
   fb_head_copied_a :
   assert property (!fb_empty |-> s_head_ctx[0] == fb_head.ctx && s_head_t[0] == fb_head.t_ns)

@@ -91,10 +91,6 @@ module cs_top
   logic                                       scrub_starved_s;
   logic                                       scrub_starved_r;
 
-  // Port of the egress observation accepted in this cycle
-  logic              e_next_valid;
-  logic [PORT_W-1:0] e_next_port;
-
   // Port marks from the egress lane
   logic              [NUM_PORT_MAX-1:0][ECN_W-1:0] port_mark;
   logic              [NUM_PORT_MAX-1:0][  T_W-1:0] port_mark_t;
@@ -221,8 +217,6 @@ module cs_top
       .r_issue_o       (r_issue),
       .e_valid_o       (e_issue_valid),
       .e_obs_o         (e_issue),
-      .e_next_valid_o  (e_next_valid),
-      .e_next_port_o   (e_next_port),
       .scrub_send_idx_i(scrub_send_idx),
       .scrub_flow_idx_i(scrub_flow_idx),
       .scrub_recv_idx_i(scrub_recv_idx),
@@ -371,8 +365,6 @@ module cs_top
       .params_i     (params),
       .mark_en_i    (mark_en),
       .stamp_en_i   (stamp_en),
-      .next_valid_i (e_next_valid),
-      .next_port_i  (e_next_port),
       .in_valid_i   (e_issue_valid),
       .in_obs_i     (e_issue),
       .rsp_valid_o  (e_rsp_valid),

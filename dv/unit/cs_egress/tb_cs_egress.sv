@@ -16,8 +16,6 @@ module tb_cs_egress;
   cs_param_t                                    params;
   logic           [NUM_PORT_MAX-1:0]            mark_en;
   logic           [NUM_PORT_MAX-1:0]            stamp_en;
-  logic                                         next_valid;
-  logic           [      PORT_W-1:0]            next_port;
   logic                                         in_valid;
   cs_egress_obs_t                               in_obs;
   logic                                         rsp_valid;
@@ -31,8 +29,6 @@ module tb_cs_egress;
       .params_i     (params),
       .mark_en_i    (mark_en),
       .stamp_en_i   (stamp_en),
-      .next_valid_i (next_valid),
-      .next_port_i  (next_port),
       .in_valid_i   (in_valid),
       .in_obs_i     (in_obs),
       .rsp_valid_o  (rsp_valid),
@@ -442,8 +438,6 @@ module tb_cs_egress;
   task automatic ahead(cs_egress_obs_t obs);
     ahead_valid = 1'b1;
     ahead_obs   = obs;
-    next_valid <= 1'b1;
-    next_port  <= obs.port;
   endtask
 
   task automatic drive_next();
@@ -469,15 +463,14 @@ module tb_cs_egress;
     stamp_en <= next_stamp;
     stamp_history[cycle+1] = next_stamp;
 
-    // The lane takes the port of each observation a cycle ahead of issue,
-    // so the observation is drawn a cycle early and held here.
+    // Each observation is drawn a cycle ahead of its issue, as cs_evq
+    // accepts it, so the same-port hold below sees the issuing port.
     issuing = ahead_valid && rst_n;
     issuing_port = ahead_obs.port;
     in_valid <= issuing;
     in_obs   <= ahead_obs;
     if (issuing) model_observe(ahead_obs, cycle + 1, next_mark_en);
     ahead_valid = 1'b0;
-    next_valid <= 1'b0;
 
     // As cs_evq, an observation of the port that issues next waits a cycle,
     // and the ones behind it wait too.
@@ -888,8 +881,6 @@ module tb_cs_egress;
     stamp_en = '1;
     mark_enable_random = 1'b0;
     enables_on = 1'b0;
-    next_valid = 1'b0;
-    next_port = '0;
     ahead_valid = 1'b0;
     ahead_obs = '0;
     in_valid = 1'b0;

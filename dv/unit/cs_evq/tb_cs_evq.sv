@@ -100,8 +100,6 @@ module tb_cs_evq;
       .r_issue_o        (r_issue),
       .e_valid_o        (e_valid),
       .e_obs_o          (e_obs),
-      .e_next_valid_o   (),
-      .e_next_port_o    (),
       .scrub_send_idx_i (scrub_send_idx),
       .scrub_flow_idx_i (scrub_flow_idx),
       .scrub_recv_idx_i (scrub_recv_idx),
