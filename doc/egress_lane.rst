@@ -12,10 +12,11 @@ consecutive cycles.
 The estimator keeps all its state in flops, one set per port. The window
 state has its home in stage 1, the estimate in stage 7 and the published code
 in stage 8. Each is updated by a one-cycle step there and read one stage
-ahead, with the write of the next stage forwarded. cs_evq never issues two
-observations of one port in consecutive cycles (it holds the second one for a
-cycle), so that single bypass is enough, and observations of one port update
-serially however compressed their timestamps are. The unit is split into
+ahead. The window is read in the issue cycle with no bypass, and the estimate
+read takes the write of stage 8. cs_evq never issues two observations of one
+port in consecutive cycles (it holds the second one for a cycle), so that is
+enough, and observations of one port update serially however compressed
+their timestamps are. The unit is split into
 ``cs_egress`` (mark, estimate, code, response), ``cs_egress_window`` (window
 state) and ``cs_egress_rate`` (drain rate, with ``cs_recip``).
 
@@ -29,8 +30,6 @@ Port               Dir   Meaning
                          ``est_pkts`` and ``est_stale`` are read here.
 ``mark_en_i``      in    Marking enable per port, read in the issue cycle.
 ``stamp_en_i``     in    Stamping enable per port, read in stage 8.
-``next_valid_i``,  in    An observation issues in the next cycle, and its
-``next_port_i``          port (the acceptance cycle in cs_evq).
 ``in_valid_i``,    in    The observation issued by cs_evq (stage 0). Two
 ``in_obs_i``             observations of one port are at least two cycles
                          apart, and t_ns never decreases.
@@ -47,11 +46,9 @@ Stages
 =====  =====================================================================
 Stage  Work
 =====  =====================================================================
--1     (acceptance in cs_evq) window read at ``next_port_i``, with the
-       stage-1 write forwarded
-0      mark and ecn_out, port mark written; from the window read, the tests
-       of the fold decision, the counted fill and balance, the window length
-       and the drained bytes
+0      mark and ecn_out, port mark written; window read at the issued
+       port, and from it the tests of the fold decision, the counted fill and
+       balance, the window length and the drained bytes
 1      fold decision and window update (home); byte count normalized;
        reciprocal of the window length started
 2      byte mantissa times 10^9 / 2^14
@@ -214,24 +211,23 @@ path, and a packet that carries 0 (unknown) takes the port's code.
 Forwarding
 ----------
 
-Every state is read a stage ahead of its home, so that the home step starts
+Every state is read one stage ahead of its home, so that the home step starts
 from registers, and a read always finds the state left by every older
 observation. The rule that makes this cheap is the spacing that cs_evq keeps:
 an observation whose port equals that of the observation issued in the cycle
 before is held for one cycle (:doc:`event_queues`). Observation k of a port is
-therefore at least two stages ahead of observation k+1 of the same port, and
-only the write of the next stage ever needs forwarding.
+therefore at least two stages ahead of observation k+1 of the same port.
 
-The window is read in the acceptance cycle, one cycle before stage 0, at the
-port that cs_evq passes on ahead of the observation. When the observation then
-in stage 1 is of the same port, the read takes the window that it writes at
-the end of that cycle. With the spacing rule that is the only write still
-pending, so stage 0 starts from the registered read alone and never looks at
-stage 1. For example, observations of port 2 issued in cycles 10 and 12 meet
-like this: the first is in stage 1 in cycle 11 and writes port 2's window at
-the end of it, and the second is accepted in cycle 11 and reads that window
-through the bypass. Observations of ports 2 and 3 in cycles 10 and 11 never
-touch each other's windows.
+The window is read in stage 0 at the port of the issued observation, which
+comes from registers in cs_evq. Observation k writes its window at the end of
+its stage 1, and observation k+1 of the same port reaches stage 0 in the next
+cycle at the earliest, so it finds that write in the window registers and no
+bypass is needed. The observation in stage 1 while another is in stage 0 is
+always of another port, and the assertion ``window_written_a`` checks it. For
+example, observations of port 2 issued in cycles 10 and 12 meet like this: the
+first is in stage 1 in cycle 11 and writes port 2's window at the end of it,
+and the second reads that window in cycle 12. Observations of ports 2 and 3
+in cycles 10 and 11 never touch each other's windows.
 
 Stage 0 forms everything that stage 1 decides on: the time tests
 (``length > est_stale``, ``gap >= fold_spacing``, ``length = 0``), the
@@ -239,7 +235,8 @@ counted fill and balance, the ``fill >= q + est_pkts`` test, the window length
 for the reciprocal and the drained bytes. Stage 1 only picks from these
 registered results and writes the window back.
 
-Stage 0 starts at the observation itself, so its arithmetic is kept short.
+Stage 0 starts at the observation itself and the 8-to-1 window read, so its
+arithmetic is kept short.
 Observations reach the lane in timestamp order (cs_evq discards a regressed
 one), so t is never below ``start`` or ``fold``. Each elapsed time is split
 at bit 40. The upper 24 bits only matter through a test for a nonzero upper
@@ -248,15 +245,17 @@ part, which passes both limits because ``est_stale`` < 2^36 and
 ``t - start - est_stale - 1`` and ``t - fold - fold_spacing`` over 42 bits,
 formed beside the subtract rather than behind it, and its sign (or, after a
 borrow out of the lower 40 bits, whether it reaches -2^40) gives the test.
-The subtracts and sums use carry-select adders of 8-bit blocks. The window
+The subtracts and sums use carry-select adders of 8-bit blocks, and so does
+the step of the upper 32 bits of the counted balance. The window
 length handed to the reciprocal is the lower 40 bits alone, because a window
 only closes when it is not longer than ``est_stale``. ``length = 0`` is
 tested as ``t = start``.
 
-The estimate is read in stage 6 and stored in stage 8, together with the
-code. The read takes the value from stage 8 when that observation closes a
-window of the same port, else the stored estimate. The observation in stage 7
-is never of the same port.
+The estimate is read in stage 6, a stage ahead of its home, and stored in
+stage 8 together with the code. The read takes the value from stage 8 when
+that observation closes a window of the same port, else the stored estimate.
+The observation in stage 7 is never of the same port, so only that write
+needs forwarding.
 
 Back-to-back folds on one port, closing every other cycle, therefore give the
 same results as the same observations spread out.
@@ -279,8 +278,7 @@ Verification
 ------------
 
 The unit testbench (``dv/unit/cs_egress``) feeds the lane from a fluid queue
-model per port (capacity, packet size, load, bursts and pauses), gives the
-port of each observation a cycle ahead as cs_evq does, and checks
+model per port (capacity, packet size, load, bursts and pauses) and checks
 every response and every port mark against a model written from this
 chapter. Like cs_evq it holds an observation for a cycle behind one of the
 same port, together with everything after it. The window rules of the model
@@ -297,20 +295,21 @@ other time, windows exactly at the 1/8, ``est_stale`` and
 ``fold_spacing`` limits, rates just above and below four code boundaries, and
 random links on all ports with the byte counter wrapping. Within each
 scripted window at the limits the observations are two cycles apart, so each
-of them reads its window through the stage-1 bypass. It passes in
-two-state runs from random state, in four-state runs from X, and in
+of them reads the window that the one before wrote in the cycle before. It
+passes in two-state runs from random state, in four-state runs from X, and in
 Verilator.
 
 Synthesis of the unit alone at the slow corner, with 0.5 ns of input and
 output delay (``make synth-units SYNTH_UNITS=cs_egress``), meets the 2.5 ns
-clock by the synthesis tool's layout estimate with 119 ps to spare, and timed
-as written, before any net is buffered, with 122 ps. The worst path is the
-counted balance of stage 0 from the window read. The window's paths from the
-observation inputs have 600 ps or more to spare. Written as plain 64-bit
-subtracts and compares, for which synthesis built ripple carries, they
-missed by up to 181 ps. In ``make synth`` of the full design every endpoint
-of the unit meets the clock as written. The worst is the product of stage 2
-of the drain rate (+4 ps), and the window's worst is its read ahead from the
-egress_obs port (+187 ps). With the stage-0 bypass the window length and the
-stale test behind the stage-1 decision missed by 415 ps and 232 ps there, and
-the late test from the active parameter set by 108 ps.
+clock as written, before any net is buffered, with 102 ps to spare and by the
+synthesis tool's layout estimate with 11 ps. The worst path as written is in
+the drain rate (stage 2). The window's worst is the drained bytes of stage 0
+from the port of ``in_obs_i`` through the 8-to-1 read (+136 ps as written),
+which is also the path of the layout estimate, because the port arrives
+0.5 ns into the cycle and selects all 246 bits of the read. Written as plain
+64-bit subtracts and compares, for which synthesis built ripple carries, the
+window tests missed by up to 181 ps. In ``make synth`` of the full design
+every endpoint of the unit meets the clock as written. The worst is in the
+reciprocal of the drain rate (+15 ps), and the window's worst runs from the E
+queue's count, which picks the issued port in cs_evq, through the read into
+the drained bytes (+133 ps).

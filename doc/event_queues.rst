@@ -56,8 +56,6 @@ Port                    Dir   Meaning
 ``r_issue_o``
 ``e_valid_o``,          out   E lane issue and the observation.
 ``e_obs_o``
-``e_next_valid_o``,     out   An egress_obs may issue in the next cycle, and
-``e_next_port_o``             its port (see "E lane").
 ``scrub_send_idx_i``,   in    Rows that the next scrub slot of each lane
 ``scrub_flow_idx_i``,         reads, from cs_ctxmem.
 ``scrub_recv_idx_i``
@@ -316,14 +314,9 @@ is empty and no hold applies, and later by the cycles it waits. With four
 entries at most three observations wait ahead of it, so it issues at most
 2 * ``queue_depth`` = 8 cycles after acceptance and is answered within 17.
 
-cs_egress reads the window of a port a cycle ahead of its issue, from
-``e_next_valid_o`` and ``e_next_port_o``. They name next cycle's candidate:
-the queue head after this cycle's pop, else this cycle's arrival when it waits,
-else the transfer on the port now. In that last case the port field goes to
-cs_egress before its checks, because an observation that issues in the cycle
-after its acceptance has no earlier register. A read for a candidate that is
-then held or discarded is not used, and the read is repeated for the cycle in
-which the candidate issues.
+cs_egress reads a port's window in the issue cycle, at the port of
+``e_obs_o``. That port comes from the acceptance register or the queue head,
+so nothing on the egress_obs port reaches cs_egress ahead of a register.
 
 Scrub slots
 -----------

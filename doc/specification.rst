@@ -199,6 +199,25 @@ which is ``E_LATENCY`` cycles after its acceptance when cs_evq does not hold
 it. Each per-port state has a home stage and is read one stage ahead:
 
 =====  ===================================================================
+Stage  Work
+=====  ===================================================================
+0      mark, port mark written, window read at the issued port, window
+       tests from that read
+1      window home, drain rate started (stages 1 to 6)
+6      estimate read, bypass of the stage-8 write
+7      estimate home
+8      code home, response formed
+9      egress_rsp register
+=====  ===================================================================
+
+cs_evq issues egress observations in acceptance order, at most one per cycle,
+and holds one for a cycle when its port equals the port of the observation
+issued in the cycle before. Two observations of one port therefore reach the
+lane at least two cycles apart. The window written at the end of stage 1 is
+then in its registers before the next observation of that port reads it, and
+the estimate read needs only the bypass of the stage-8 write
+(:doc:`egress_lane`).
+
 Row layouts
 -----------
 
