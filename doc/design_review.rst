@@ -306,15 +306,17 @@ covers the row, or says that none does yet.
        The specification's E-lane text answers an observation that is not
        held ``E_LATENCY`` cycles after acceptance, but the port-3 one is not
        held and is answered in cycle 23, behind the held one. The egress lane
-       chapter reads a port's window in the acceptance cycle, which for the
-       second port-2 observation is cycle 11, when the first is still in
-       stage 0, so built as written it would miss the first one's window.
+       chapter also read a port's window in the acceptance cycle, which for
+       the second port-2 observation is cycle 11, when the first is still in
+       stage 0, so built as written it would have missed the first one's
+       window.
      - Document gap
-     - The specification and the egress lane chapter must say what the event
-       queue chapter says: the answer comes ``E_LATENCY`` cycles after
-       acceptance plus every cycle the observation waits, and the window is
-       read in the cycle before issue, for the next cycle's candidate. The
-       RTL does both.
+     - The window is now read at the issued port in stage 0, where the
+       spacing leaves the write of the observation before it in the
+       registers. The latency sentence of the specification and of the
+       egress lane chapter is still open and must say, as the interface
+       does, that the answer comes ``E_LATENCY`` cycles after acceptance plus
+       every cycle the observation waits.
      - ``review_e_lane`` (response cycles and estimator results),
        ``egress_same_port``.
    * - 32
