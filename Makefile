@@ -86,7 +86,7 @@ help:
 	@echo "  synth   synthesis of SYNTH_TOP ($(SYNTH_TOP)) at full size and the slow corner, 400 MHz"
 	@echo "  synth-units  the same for each of SYNTH_UNITS alone, and a table of all"
 	@echo "  mutants run every active row of dv/mutants/mutants.tsv against its test"
-	@echo "  formal  every proof of formal/ at the formal size, or PROP=name for one"
+	@echo "  formal  every proof of formal/ at the formal size, or PROP=name (or name:task) for one"
 	@echo "  coverage  line and branch coverage and cover points of the suite in Verilator"
 	@echo "  pnr     layout of $(PNR_TOP) at the layout size, its equivalence and gate-level checks"
 	@echo "Variables:"
@@ -209,38 +209,66 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --timeout $(TIMEOUT)
 
 # Formal proofs at the formal size (8 aggregates, 16 flows), see formal/README.rst.
-# Up to JOBS proofs run side by side, longest first, each stopped after
-# FORMAL_TIMEOUT seconds. Each must end in PASS: a failed, undecided, timed-out
-# or crashed proof fails the target.
+# Every task of a proof is a job of its own. Up to JOBS jobs run side by side,
+# in the order of FORMAL_ORDER (longest first, so that the short ones fill in
+# at the end), and each is stopped after FORMAL_TIMEOUT seconds. Every job must
+# end in PASS: a failed, undecided, timed-out or crashed task fails the target.
+# PROP takes a proof (PROP=rate_bounds) or one task of it (PROP=rate_bounds:cut).
 FORMAL_PROPS := forwarding forwarding_loop pacer_order queues answer_bound rate_bounds
+FORMAL_ORDER := forwarding:stage4 pacer_order forwarding_loop rate_bounds:clamp \
+  forwarding:pacer queues:evq answer_bound rate_bounds:cut queues:credit_fifo
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 3600
+FORMAL_TIMEOUT ?= 1800
 
 formal:
-	props="$(if $(PROP),$(PROP),$(FORMAL_PROPS))"
-	for prop in $$props; do
+	wanted="$(if $(PROP),$(PROP),$(FORMAL_PROPS))"
+	found=""
+	for want in $$wanted; do
+	  prop=$${want%%:*}
 	  [ -f formal/$$prop.sby ] || { echo "no proof named $$prop" >&2; exit 1; }
+	  tasks=$$(awk '/^\[/ { section = $$1; next } section == "[tasks]" && NF && $$1 !~ /^#/ { print $$1 }' formal/$$prop.sby)
+	  if [ "$$want" != "$$prop" ]; then
+	    printf '%s\n' $$tasks | grep -qx "$${want#*:}" || { echo "no task named $$want" >&2; exit 1; }
+	    found="$$found $$want"
+	  elif [ -z "$$tasks" ]; then
+	    found="$$found $$prop"
+	  else
+	    for task in $$tasks; do found="$$found $$prop:$$task"; done
+	  fi
+	done
+	# Listed jobs in their order, any unlisted one ahead of them
+	jobs=""
+	for job in $$found; do
+	  case " $(FORMAL_ORDER) " in *" $$job "*) ;; *) jobs="$$jobs $$job" ;; esac
+	done
+	for job in $(FORMAL_ORDER); do
+	  case " $$found " in *" $$job "*) jobs="$$jobs $$job" ;; esac
 	done
 	mkdir -p $(FORMAL_DIR)
-	for prop in $$props; do rm -f $(FORMAL_DIR)/$$prop.rc; done
-	printf '%s\n' $$props | xargs -P $(JOBS) -I{} sh -c \
-	  'cd formal && timeout $(FORMAL_TIMEOUT) sby -f --prefix ../$(FORMAL_DIR)/{} {}.sby > ../$(FORMAL_DIR)/{}.log 2>&1; \
-	   echo $$? > ../$(FORMAL_DIR)/{}.rc' || true
+	for job in $$jobs; do rm -f $(FORMAL_DIR)/$${job/:/_}.rc; done
+	printf '%s\n' $$jobs | xargs -P $(JOBS) -I{} sh -c \
+	  'job={}; prop=$${job%%:*}; task=$${job#$$prop}; name=$$prop$${task:+_$${task#:}}; \
+	   cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d ../$(FORMAL_DIR)/$$name $$prop.sby $${task#:} \
+	     > ../$(FORMAL_DIR)/$$name.log 2>&1; \
+	   echo $$? > ../$(FORMAL_DIR)/$$name.rc' || true
 	failed=""
-	for prop in $$props; do
-	  log=$(FORMAL_DIR)/$$prop.log
-	  if [ "$$(cat $(FORMAL_DIR)/$$prop.rc 2>/dev/null)" = 0 ] && grep -q "DONE (PASS" $$log \
+	total=0
+	for job in $$jobs; do
+	  name=$${job/:/_}
+	  log=$(FORMAL_DIR)/$$name.log
+	  if [ "$$(cat $(FORMAL_DIR)/$$name.rc 2>/dev/null)" = 0 ] && grep -q "DONE (PASS" $$log \
 	      && ! grep -q "DONE (\(FAIL\|UNKNOWN\|ERROR\|TIMEOUT\)" $$log; then
-	    echo "formal $$prop: PASS"
-	    grep -E "summary: Elapsed (clock|process) time" $$log | sed 's/^.*summary: /  /' || true
+	    cpu=$$(sed -n 's/^.*summary: Elapsed process time.*(\([0-9]*\)).*$$/\1/p' $$log | tail -n 1)
+	    total=$$((total + $${cpu:-0}))
+	    echo "formal $$job: PASS, $${cpu:-?} s of CPU"
 	  else
-	    echo "formal $$prop: FAILED, see $$log"
+	    echo "formal $$job: FAILED, see $$log"
 	    grep -E "summary:|DONE" $$log | tail -n 8 || true
-	    failed="$$failed $$prop"
+	    failed="$$failed $$job"
 	  fi
 	done
 	[ -z "$$failed" ] || { echo "formal failed:$$failed" >&2; exit 1; }
-	echo "formal passed"
+	echo "formal passed, $$total s of CPU in all"
 
 # Used by the test runner
 sim-build:
