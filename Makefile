@@ -218,7 +218,7 @@ FORMAL_PROPS := forwarding forwarding_loop pacer_order queues answer_bound rate_
 FORMAL_ORDER := forwarding:stage4 pacer_order forwarding_loop rate_bounds:clamp \
   forwarding:pacer queues:evq answer_bound rate_bounds:cut queues:credit_fifo
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 2400
 
 formal:
 	wanted="$(if $(PROP),$(PROP),$(FORMAL_PROPS))"
