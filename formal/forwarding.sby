@@ -22,10 +22,12 @@ stage4: cutpoint fv_rate_dut/w:u_rate.step_r_in fv_rate_dut/w:u_rate.step_r fv_r
 stage4: cutpoint fv_rate_dut/w:u_rate.step_r_bkt fv_rate_dut/w:u_rate.step_t_bkt
 stage4: read_slang --top fv_forwarding cs_pkg.sv fv_forwarding.sv
 stage4: prep -flatten -top fv_forwarding
-# Every product is cut, so the increments, V + increment and the wait are free
+# Every product and the stage-10 product trees (as carry-save pairs) are cut,
+# so the increments, V + increment and the wait are free
 # values, and only the selects and the forwarding stay exact.
 pacer: read_slang --ignore-assertions --top fv_pacer_dut cs_pkg.sv cs_recip.sv cs_pacer.sv fv_pacer_dut.sv
 pacer: cutpoint fv_pacer_dut/t:$mul
+pacer: cutpoint fv_pacer_dut/w:u_pacer.increment_save fv_pacer_dut/w:u_pacer.service_save
 pacer: read_slang --top fv_pacer_forwarding cs_pkg.sv fv_pacer_forwarding.sv
 pacer: prep -flatten -top fv_pacer_forwarding
 
