@@ -28,16 +28,22 @@ module sva_answer_bound
     input logic           [3:0] err_valid_o
 );
 
-  // Longest wait from acceptance to issue, from the proof: 8 operations
-  // ahead in the S lane and 4 in the R lane, I_S or I_R held cycles before
-  // each and before the event itself, one forced scrub, and the first issue a
-  // cycle after acceptance.
-  localparam int unsigned S_WAIT = 1 + 2 * CFG.queue_depth * (1 + I_S) + I_S + 1;
-  localparam int unsigned R_WAIT = 1 + CFG.queue_depth * (1 + I_R) + I_R + 1;
+  // Longest wait from acceptance to issue, from the proof. At most 8
+  // operations are ahead in the S lane and 4 in the R lane, each issues
+  // after at most I_S or I_R held cycles, the event itself can be held as
+  // long, and the first issue comes a cycle after acceptance. At most 3
+  // observations are ahead in the E lane, and each of them and the
+  // observation itself can be held one cycle, but a hold in the first cycle
+  // needs an issue in the acceptance cycle, which leaves only 2 ahead.
+  localparam int unsigned S_WAIT = 1 + 2 * CFG.queue_depth * (1 + I_S) + I_S;
+  localparam int unsigned R_WAIT = 1 + CFG.queue_depth * (1 + I_R) + I_R;
+  localparam int unsigned E_WAIT = 2 * CFG.queue_depth - 1;
   localparam longint unsigned S_WAIT_MAX = 64'(S_WAIT);
   localparam longint unsigned R_WAIT_MAX = 64'(R_WAIT);
+  localparam longint unsigned E_WAIT_MAX = 64'(E_WAIT);
   localparam longint unsigned S_ANSWER = 64'(S_RSP);
   localparam longint unsigned R_ANSWER = 64'(R_WB);
+  localparam longint unsigned E_ANSWER = 64'(E_LATENCY - 1);
   localparam longint unsigned ANSWER_MAX = 64;
 
   // Acceptance, as the specification states it
@@ -86,6 +92,7 @@ module sva_answer_bound
   longint unsigned cycle_q;
   longint          s_wait  [$];
   longint          r_wait  [$];
+  longint unsigned e_wait  [$];
   logic            s_issue;
   logic            r_issue;
 
@@ -97,25 +104,30 @@ module sva_answer_bound
       cycle_q <= 0;
       s_wait.delete();
       r_wait.delete();
+      e_wait.delete();
     end else begin
       cycle_q <= cycle_q + 1;
       if (s_issue && s_wait.size() != 0) void'(s_wait.pop_front());
       if (r_issue && r_wait.size() != 0) void'(r_wait.pop_front());
+      if (e_valid_o && e_wait.size() != 0) void'(e_wait.pop_front());
       if (fb_accept) s_wait.push_back(longint'(cycle_q));
       if (send_valid_i) s_wait.push_back(longint'(cycle_q));
       if (cmd_enter && cmd_s_en_i) s_wait.push_back(-1);
       if (rx_accept) r_wait.push_back(longint'(cycle_q));
       if (cmd_enter && cmd_r_en_i) r_wait.push_back(-1);
+      if (egr_accept) e_wait.push_back(cycle_q);
     end
   end
 
   // Age of the oldest waiting event of each lane, 0 when none waits
   longint unsigned s_age;
   longint unsigned r_age;
+  longint unsigned e_age;
 
   always_comb begin
     s_age = 0;
     r_age = 0;
+    e_age = (e_wait.size() != 0) ? cycle_q - e_wait[0] : 0;
     foreach (s_wait[i]) begin
       if (s_wait[i] >= 0 && s_age == 0) s_age = cycle_q - longint'(s_wait[i]);
     end
@@ -136,8 +148,9 @@ module sva_answer_bound
   else $error("R lane event waiting %0d cycles", r_age);
 
   answer_bound_e_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) egr_accept |=> e_valid_o)
-  else $error("egress_obs not issued in the cycle after acceptance");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      e_age <= E_WAIT_MAX && e_age + E_ANSWER <= ANSWER_MAX)
+  else $error("egress_obs waiting %0d cycles", e_age);
 
   // Rejected events are logged in the next cycle, and nothing else is
   logic [3:0] rejected_q;

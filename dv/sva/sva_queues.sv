@@ -1,5 +1,5 @@
 // queues proof on cs_evq, simulation form: every accepted operation issues
-// once, unchanged and in acceptance order, and egress_obs a cycle later
+// once, unchanged and in acceptance order, and egress_obs under the same-port hold
 module sva_queues
   import cs_pkg::*;
 #(
@@ -206,9 +206,29 @@ module sva_queues
       e_valid_o |-> e_head_valid && e_obs_o == e_head)
   else $error("E lane issued an observation that was not accepted");
 
+  // E lane: the head issues unless its port issued in the previous cycle
+  logic              e_issued_q;
+  logic [PORT_W-1:0] e_port_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e_issued_q <= 1'b0;
+      e_port_q   <= '0;
+    end else begin
+      e_issued_q <= e_valid_o;
+      if (e_valid_o) e_port_q <= e_obs_o.port;
+    end
+  end
+
   queues_e_next_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) e_head_valid |-> e_valid_o)
-  else $error("accepted egress_obs did not issue in the next cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      e_head_valid && !(e_issued_q && e_head.port == e_port_q) |-> e_valid_o)
+  else $error("egress_obs of port %0d not issued although nothing held it", e_head.port);
+
+  queues_e_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      e_valid_o && e_issued_q |-> e_obs_o.port != e_port_q)
+  else $error("two egress_obs of port %0d issued back to back", e_obs_o.port);
 
   queues_cmd_accept_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
