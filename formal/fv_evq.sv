@@ -30,7 +30,8 @@ module fv_evq
     input logic                                         pick_s_i,
     input logic           [             1:0]            pick_s_slot_i,
     input logic                                         pick_r_i,
-    input logic                                         pick_r_slot_i
+    input logic                                         pick_r_slot_i,
+    input logic                                         pick_e_i
 );
 
   localparam cs_cfg_t CFG = CS_CFG_FORMAL;
@@ -69,12 +70,19 @@ module fv_evq
   // Worst wait from acceptance to issue. At most 8 operations are ahead in
   // the S lane (3 sends, 4 fb_in and a command) and 4 in the R lane (3 rx_pkt
   // and a command). Each issues after at most I_S (I_R) held cycles, the
-  // event itself can be held as long, one forced scrub fits in the wait, and
-  // the first issue comes a cycle after acceptance.
+  // event itself can be held as long, and the first issue comes a cycle
+  // after acceptance. Scrubs only take cycles in which nothing may issue.
+  // In the E lane each observation ahead, and the observation itself, is
+  // held at most one cycle. At acceptance at most 3 are queued or in the
+  // arrival register, and only 2 if one issued in the cycle before, because
+  // its credit has not reached the source yet. Without that issue nothing is
+  // held in the acceptance cycle, so the head issues then, leaving 2 ahead,
+  // or nothing is ahead. Either way the wait is at most 1 + 1 + 2 * 2 = 6.
   localparam int unsigned S_AHEAD_MAX = 2 * DEPTH;
   localparam int unsigned R_AHEAD_MAX = DEPTH;
-  localparam int unsigned S_WAIT_MAX = 1 + S_AHEAD_MAX * (1 + I_S) + I_S + 1;
-  localparam int unsigned R_WAIT_MAX = 1 + R_AHEAD_MAX * (1 + I_R) + I_R + 1;
+  localparam int unsigned S_WAIT_MAX = 1 + S_AHEAD_MAX * (1 + I_S) + I_S;
+  localparam int unsigned R_WAIT_MAX = 1 + R_AHEAD_MAX * (1 + I_R) + I_R;
+  localparam int unsigned E_WAIT_MAX = 2 * DEPTH - 2;
   localparam int unsigned ANSWER_MAX = 64;
   localparam int unsigned GAP_W = 3;
 
@@ -98,6 +106,14 @@ module fv_evq
   cs_err_t        [              3:0]                              err;
   logic                                                            hold_s;
   logic                                                            hold_r;
+  logic                                                            hold_e;
+  logic           [              3:0]                              arrived;
+  logic           [              3:0]                              checked;
+  cs_send_req_t                                                    send_arrival;
+  logic           [ SEND_ENTRY_W-1:0]                              send_entry;
+  cs_fb_in_t                                                       fb_arrival;
+  cs_rx_pkt_t                                                      rx_arrival;
+  cs_egress_obs_t                                                  egr_arrival;
   logic           [              3:0][     COUNT_W-1:0]            queue_count;
   logic           [              3:0][   POINTER_W-1:0]            queue_read;
   logic           [              3:0][   POINTER_W-1:0]            queue_write;
@@ -119,6 +135,8 @@ module fv_evq
   logic                                                            cmd_busy;
   logic                                                            cmd_s_pending;
   logic                                                            cmd_r_pending;
+  logic                                                            cmd_s_join;
+  logic                                                            cmd_r_join;
   logic           [      GUARD_W-1:0]                              s_guard;
   logic           [      GUARD_W-1:0]                              r_guard;
   logic           [          I_S-1:0]                              s_hold_recent;
@@ -132,6 +150,9 @@ module fv_evq
   logic           [        DEPTH-1:0][       CTX_W-1:0]            r_hold_ctx;
   logic           [        DEPTH-1:0][         T_W-1:0]            r_hold_t;
   logic           [        DEPTH-1:0][         I_R-1:0]            r_hold_mask;
+  logic                                                            e_issued;
+  logic           [       PORT_W-1:0]                              e_port;
+  logic           [        DEPTH-1:0][      PORT_W-1:0]            e_queued_port;
 
   fv_evq_dut u_dut (
       .clk_i            (clk_i),
@@ -173,6 +194,14 @@ module fv_evq
       .err_o            (err),
       .hold_s_o         (hold_s),
       .hold_r_o         (hold_r),
+      .hold_e_o         (hold_e),
+      .arrived_o        (arrived),
+      .checked_o        (checked),
+      .send_arrival_o   (send_arrival),
+      .send_entry_o     (send_entry),
+      .fb_arrival_o     (fb_arrival),
+      .rx_arrival_o     (rx_arrival),
+      .egr_arrival_o    (egr_arrival),
       .queue_count_o    (queue_count),
       .queue_read_o     (queue_read),
       .queue_write_o    (queue_write),
@@ -194,6 +223,8 @@ module fv_evq
       .cmd_busy_o       (cmd_busy),
       .cmd_s_pending_o  (cmd_s_pending),
       .cmd_r_pending_o  (cmd_r_pending),
+      .cmd_s_join_o     (cmd_s_join),
+      .cmd_r_join_o     (cmd_r_join),
       .s_guard_o        (s_guard),
       .r_guard_o        (r_guard),
       .s_hold_recent_o  (s_hold_recent),
@@ -206,7 +237,10 @@ module fv_evq
       .r_hold_count_o   (r_hold_count),
       .r_hold_ctx_o     (r_hold_ctx),
       .r_hold_t_o       (r_hold_t),
-      .r_hold_mask_o    (r_hold_mask)
+      .r_hold_mask_o    (r_hold_mask),
+      .e_issued_o       (e_issued),
+      .e_port_o         (e_port),
+      .e_queued_port_o  (e_queued_port)
   );
 
   // ---------------------------------------------------------------------------
@@ -438,6 +472,41 @@ module fv_evq
 
   assign r_push   = {cmd_enter && cmd_r_en_i, rx_accept};
 
+  // What the design checks in this cycle: the transfers of the last cycle,
+  // the times the checks compare with, and the commands that join the order
+  logic         [             3:0]          valid_q;
+  logic         [             3:0]          accept_q;
+  logic                                     s_join_q;
+  logic                                     r_join_q;
+  logic         [             3:0][T_W-1:0] last_prev_q;
+  cs_send_req_t                             send_req_q;
+  logic         [SEND_ENTRY_W-1:0]          send_entry_q;
+  cs_fb_in_t                                fb_in_q;
+  cs_rx_pkt_t                               rx_pkt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q     <= '0;
+      accept_q    <= '0;
+      s_join_q    <= 1'b0;
+      r_join_q    <= 1'b0;
+      last_prev_q <= '0;
+    end else begin
+      valid_q     <= valid;
+      accept_q    <= {egr_accept, rx_accept, fb_accept, send_valid_i};
+      s_join_q    <= s_push[2];
+      r_join_q    <= r_push[1];
+      last_prev_q <= last_t_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    send_req_q   <= send_req_i;
+    send_entry_q <= {send_req_i, send_marks, send_status};
+    fb_in_q      <= fb_in_i;
+    rx_pkt_q     <= rx_pkt_i;
+  end
+
   // ---------------------------------------------------------------------------
   // Issued operations, counted by kind
   // ---------------------------------------------------------------------------
@@ -608,33 +677,73 @@ module fv_evq
     end
   end
 
-  // Cycles since the last issue from the order, and forced scrubs inside the
-  // wait of the tracked operation
+  // Cycles since the last issue from the order
   logic [GAP_W-1:0] s_gap_q;
   logic [GAP_W-1:0] r_gap_q;
-  logic             s_forced_q;
-  logic             r_forced_q;
-  logic             s_scrub;
-  logic             r_scrub;
-
-  assign s_scrub = s_valid && s_issue.op == SOP_SCRUB;
-  assign r_scrub = r_valid && r_issue.op == ROP_SCRUB;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s_gap_q    <= '1;
-      r_gap_q    <= '1;
-      s_forced_q <= 1'b0;
-      r_forced_q <= 1'b0;
+      s_gap_q <= '1;
+      r_gap_q <= '1;
     end else begin
       if (s_issue_any) s_gap_q <= '0;
       else if (s_gap_q != '1) s_gap_q <= s_gap_q + 1'b1;
       if (r_issue_any) r_gap_q <= '0;
       else if (r_gap_q != '1) r_gap_q <= r_gap_q + 1'b1;
-      if (s_take) s_forced_q <= 1'b0;
-      else if (s_tracking_q && s_scrub) s_forced_q <= 1'b1;
-      if (r_take) r_forced_q <= 1'b0;
-      else if (r_tracking_q && r_scrub) r_forced_q <= 1'b1;
+    end
+  end
+
+  // E lane
+  logic           [COUNT_W-1:0] egr_out_q;
+  logic                         e_issued_q;
+  logic           [ PORT_W-1:0] e_port_q;
+  logic                         e_take;
+  logic                         e_tracking_q;
+  logic                         e_done_q;
+  cs_egress_obs_t               e_entry_q;
+  logic           [COUNT_W-1:0] e_ahead_q;
+  logic           [ WAIT_W-1:0] e_wait_q;
+  logic                         e_own_issue;
+  logic                         e_free;
+
+  assign e_take = pick_e_i && egr_accept && !e_tracking_q && !e_done_q;
+  assign e_own_issue = e_tracking_q && e_valid && e_ahead_q == '0;
+
+  // The tracked observation at the head, not held by the issue before it
+  assign e_free = e_tracking_q && e_ahead_q == '0 && !(e_issued_q && e_port_q == e_entry_q.port);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      egr_out_q  <= '0;
+      e_issued_q <= 1'b0;
+      e_port_q   <= '0;
+    end else begin
+      egr_out_q  <= egr_out_q + COUNT_W'(egr_accept) - COUNT_W'(e_valid);
+      e_issued_q <= e_valid;
+      if (e_valid) e_port_q <= e_obs.port;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e_tracking_q <= 1'b0;
+      e_done_q     <= 1'b0;
+      e_entry_q    <= '0;
+      e_ahead_q    <= '0;
+      e_wait_q     <= '0;
+    end else if (e_take) begin
+      e_tracking_q <= 1'b1;
+      e_entry_q    <= egr_obs_i;
+      e_ahead_q    <= egr_out_q - COUNT_W'(e_valid);
+      e_wait_q     <= WAIT_W'(1);
+    end else if (e_tracking_q) begin
+      if (e_own_issue) begin
+        e_tracking_q <= 1'b0;
+        e_done_q     <= 1'b1;
+      end else if (e_valid) begin
+        e_ahead_q <= e_ahead_q - 1'b1;
+      end
+      if (e_wait_q != '1) e_wait_q <= e_wait_q + 1'b1;
     end
   end
 
@@ -642,23 +751,22 @@ module fv_evq
   // from its acceptance. It never grows, and the wait never exceeds it.
   logic [31:0] s_reach;
   logic [31:0] r_reach;
+  logic [31:0] e_reach;
 
   assign s_reach = 32'(s_wait_q) + 32'(s_ahead_q) * (1 + I_S)
-      + ((32'(s_gap_q) >= I_S) ? 0 : I_S - 32'(s_gap_q)) + 32'(!s_forced_q);
+      + ((32'(s_gap_q) >= I_S) ? 0 : I_S - 32'(s_gap_q));
   assign r_reach = 32'(r_wait_q) + 32'(r_ahead_q) * (1 + I_R)
-      + ((32'(r_gap_q) >= I_R) ? 0 : I_R - 32'(r_gap_q)) + 32'(!r_forced_q);
+      + ((32'(r_gap_q) >= I_R) ? 0 : I_R - 32'(r_gap_q));
+  assign e_reach = 32'(e_wait_q) + 32'(e_ahead_q) * 2 + 32'(e_issued_q);
 
-  // E lane and the error records, one cycle after acceptance
-  logic                 egr_accept_q;
+  // Error records, in the check cycle
   cs_egress_obs_t       egr_obs_q;
   logic           [3:0] discard_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      egr_accept_q <= 1'b0;
-      discard_q    <= '0;
+      discard_q <= '0;
     end else begin
-      egr_accept_q <= egr_accept;
       discard_q <= {
         egr_valid_i && !egr_accept,
         rx_valid_i && !rx_accept,
@@ -704,9 +812,35 @@ module fv_evq
     return total;
   endfunction
 
-  logic [3:0][COUNT_W-1:0] expected_count;
+  // Accepted and not issued, less the arrivals of the last cycle, which are
+  // in the arrival registers
+  logic [      3:0][COUNT_W-1:0] expected_count;
+  logic [OUT_W-1:0]              s_arrivals;
+  logic [OUT_W-1:0]              r_arrivals;
+  logic [OUT_W-1:0]              s_queued;
+  logic [OUT_W-1:0]              r_queued;
+  logic [OUT_W-1:0]              s_arrivals_before;
 
-  assign expected_count = {COUNT_W'(egr_accept_q), rx_out_q, fb_out_q, send_out_q};
+  assign expected_count = {
+    egr_out_q - COUNT_W'(accept_q[CH_EGR]),
+    rx_out_q - COUNT_W'(accept_q[CH_RX]),
+    fb_out_q - COUNT_W'(accept_q[CH_FB]),
+    send_out_q - COUNT_W'(accept_q[CH_SEND])
+  };
+  assign s_arrivals = OUT_W'(accept_q[CH_FB]) + OUT_W'(accept_q[CH_SEND]) + OUT_W'(s_join_q);
+  assign r_arrivals = OUT_W'(accept_q[CH_RX]) + OUT_W'(r_join_q);
+  assign s_queued = s_out - s_arrivals;
+  assign r_queued = r_out - r_arrivals;
+
+  // Arrivals of this cycle ahead of the tracked one, in the order fb_in,
+  // send_req, command
+  always_comb begin
+    case (s_tag_q)
+      TAG_FB:   s_arrivals_before = '0;
+      TAG_SEND: s_arrivals_before = OUT_W'(accept_q[CH_FB]);
+      default:  s_arrivals_before = OUT_W'(accept_q[CH_FB]) + OUT_W'(accept_q[CH_SEND]);
+    endcase
+  end
 
   // ---------------------------------------------------------------------------
   // State lemmas. They hold in every reachable state and make the
@@ -715,18 +849,38 @@ module fv_evq
 
   always_comb begin
     if (rst_ni) begin
+      // Arrival registers hold the transfers of the last cycle, and their
+      // checks agree with acceptance
+      assert (arrived == valid_q && checked == accept_q);
+      if (valid_q[CH_SEND]) begin
+        assert (send_arrival == send_req_q);
+        assert (send_entry == send_entry_q);
+      end
+      if (valid_q[CH_FB]) assert (fb_arrival == fb_in_q);
+      if (valid_q[CH_RX]) assert (rx_arrival == rx_pkt_q);
+      if (valid_q[CH_EGR]) assert (egr_arrival == egr_obs_q);
+      assert (s_arrivals <= s_out && r_arrivals <= r_out);
+      for (int ch = 0; ch < 4; ch++) begin
+        if (accept_q[ch]) assert (valid_q[ch]);
+      end
+      assert (accept_q[CH_SEND] == valid_q[CH_SEND]);
+      if (accept_q[CH_FB]) assert (fb_out_q != '0);
+      if (accept_q[CH_SEND]) assert (send_out_q != '0);
+      if (accept_q[CH_RX]) assert (rx_out_q != '0);
+      if (accept_q[CH_EGR]) assert (egr_out_q != '0);
+
       // Queues hold what was accepted and not issued
       for (int ch = 0; ch < 4; ch++) begin
         assert (queue_count[ch] == expected_count[ch]);
         assert (queue_write[ch] == queue_slot(queue_read[ch], queue_count[ch]));
         if (granted[ch]) begin
           assert (32'(held_q[ch]) + 32'(owed[ch]) + 32'(credit[ch]) + 32'(queue_count[ch])
-              == DEPTH);
+              + 32'(arrived[ch]) == DEPTH);
         end else begin
           assert (held_q[ch] == '0 && owed[ch] == '0 && !credit[ch]);
-          assert (queue_count[ch] == '0);
+          assert (queue_count[ch] == '0 && !arrived[ch]);
         end
-        assert (design_last_t[ch] == last_t_q[ch]);
+        assert (design_last_t[ch] == last_prev_q[ch]);
       end
       if (!init_done_q) assert (granted == '0);
 
@@ -734,6 +888,9 @@ module fv_evq
       assert (cmd_busy == cmd_busy_q);
       assert (cmd_s_pending == s_cmd_out_q);
       assert (cmd_r_pending == r_cmd_out_q);
+      assert (cmd_s_join == s_join_q && cmd_r_join == r_join_q);
+      if (s_join_q) assert (s_cmd_out_q);
+      if (r_join_q) assert (r_cmd_out_q);
       if (cmd_busy_q) assert (cmd_wait_q && (s_cmd_out_q || r_cmd_out_q));
       if (s_cmd_out_q) begin
         assert (cmd_busy_q && cmd_s_en_q);
@@ -744,44 +901,69 @@ module fv_evq
         assert (cmd_r_q.op inside {ROP_OPEN, ROP_CLOSE, ROP_READ});
       end
 
-      // Order FIFOs
-      assert (32'(s_order_count) == 32'(s_out));
+      // Order FIFOs hold the queued operations
+      assert (32'(s_order_count) == 32'(s_queued));
       assert (s_order_write == s_order_read + S_ORDER_W'(s_order_count));
-      assert (s_tags(s_order_storage, s_order_read, s_out, TAG_FB) == OUT_W'(fb_out_q));
-      assert (s_tags(s_order_storage, s_order_read, s_out, TAG_SEND) == OUT_W'(send_out_q));
-      assert (s_tags(s_order_storage, s_order_read, s_out, TAG_S_CMD) == OUT_W'(s_cmd_out_q));
-      assert (32'(r_order_count) == 32'(r_out));
+      assert (s_tags(
+          s_order_storage, s_order_read, s_queued, TAG_FB
+      ) == OUT_W'(expected_count[CH_FB]));
+      assert (s_tags(
+          s_order_storage, s_order_read, s_queued, TAG_SEND
+      ) == OUT_W'(expected_count[CH_SEND]));
+      assert (s_tags(
+          s_order_storage, s_order_read, s_queued, TAG_S_CMD
+      ) == OUT_W'(s_cmd_out_q && !s_join_q));
+      assert (32'(r_order_count) == 32'(r_queued));
       assert (r_order_write == r_order_read + R_ORDER_W'(r_order_count));
-      assert (r_tags(r_order_storage, r_order_read, r_out, TAG_RX) == OUT_W'(rx_out_q));
+      assert (r_tags(
+          r_order_storage, r_order_read, r_queued, TAG_RX
+      ) == OUT_W'(expected_count[CH_RX]));
 
       // Scrub guards
       assert (32'(s_guard) <= CFG.scrub_guard && 32'(r_guard) <= CFG.scrub_guard);
 
-      // Egress entry
-      if (egr_accept_q) begin
-        assert (egr_storage[queue_read[CH_EGR]] == egr_obs_q);
-      end
-
-      // Where the tracked S operation sits
+      // Where the tracked S operation sits: in the arrival registers in the
+      // cycle after its acceptance, in the order behind the queued ones
+      // after that
       if (s_tracking_q) begin
         assert (s_ahead_q < s_out);
-        assert (s_order_storage[S_ORDER_W'(s_order_read+S_ORDER_W'(s_ahead_q))] == s_tag_q);
-        assert (s_tags(s_order_storage, s_order_read, s_ahead_q, s_tag_q) == OUT_W'(s_place_q));
+        if (s_wait_q == WAIT_W'(1)) begin
+          assert (s_ahead_q == s_queued + s_arrivals_before);
+          case (s_tag_q)
+            TAG_FB: begin
+              assert (accept_q[CH_FB] && s_place_q == expected_count[CH_FB]);
+              assert (fb_arrival == s_fb_entry_q);
+            end
+            TAG_SEND: begin
+              assert (accept_q[CH_SEND] && s_place_q == expected_count[CH_SEND]);
+              assert (send_entry == s_send_entry_q);
+            end
+            default: begin
+              assert (s_tag_q == TAG_S_CMD && s_place_q == '0 && s_join_q);
+            end
+          endcase
+        end else begin
+          assert (s_ahead_q < s_queued);
+          assert (s_order_storage[S_ORDER_W'(s_order_read+S_ORDER_W'(s_ahead_q))] == s_tag_q);
+          assert (s_tags(s_order_storage, s_order_read, s_ahead_q, s_tag_q) == OUT_W'(s_place_q));
+          case (s_tag_q)
+            TAG_FB: begin
+              assert (s_place_q < expected_count[CH_FB]);
+              assert (fb_storage[queue_slot(queue_read[CH_FB], s_place_q)] == s_fb_entry_q);
+            end
+            TAG_SEND: begin
+              assert (s_place_q < expected_count[CH_SEND]);
+              assert (send_storage[queue_slot(queue_read[CH_SEND], s_place_q)] == s_send_entry_q);
+            end
+            default: begin
+              assert (s_tag_q == TAG_S_CMD && s_place_q == '0 && !s_join_q);
+            end
+          endcase
+        end
         case (s_tag_q)
-          TAG_FB: begin
-            assert (s_place_q < fb_out_q);
-            assert (fb_storage[queue_slot(queue_read[CH_FB], s_place_q)] == s_fb_entry_q);
-            assert (s_record_q == fb_record(s_fb_entry_q));
-          end
-          TAG_SEND: begin
-            assert (s_place_q < send_out_q);
-            assert (send_storage[queue_slot(queue_read[CH_SEND], s_place_q)] == s_send_entry_q);
-            assert (s_record_q == send_record(s_send_entry_q));
-          end
-          default: begin
-            assert (s_tag_q == TAG_S_CMD && s_place_q == '0);
-            assert (s_cmd_out_q && cmd_s_q == s_record_q);
-          end
+          TAG_FB:   assert (s_record_q == fb_record(s_fb_entry_q));
+          TAG_SEND: assert (s_record_q == send_record(s_send_entry_q));
+          default:  assert (s_cmd_out_q && cmd_s_q == s_record_q);
         endcase
       end
 
@@ -835,14 +1017,48 @@ module fv_evq
       // Where the tracked R operation sits
       if (r_tracking_q) begin
         assert (r_ahead_q < r_out);
-        assert (r_order_storage[R_ORDER_W'(r_order_read+R_ORDER_W'(r_ahead_q))] == r_tag_q);
-        assert (r_tags(r_order_storage, r_order_read, r_ahead_q, r_tag_q) == OUT_W'(r_place_q));
-        if (r_tag_q == TAG_RX) begin
-          assert (r_place_q < rx_out_q);
-          assert (rx_storage[queue_slot(queue_read[CH_RX], r_place_q)] == r_rx_entry_q);
-          assert (r_record_q == rx_record(r_rx_entry_q));
+        if (r_wait_q == WAIT_W'(1)) begin
+          assert (r_ahead_q == r_queued + OUT_W'(r_tag_q == TAG_R_CMD && accept_q[CH_RX]));
+          if (r_tag_q == TAG_RX) begin
+            assert (accept_q[CH_RX] && r_place_q == expected_count[CH_RX]);
+            assert (rx_arrival == r_rx_entry_q);
+          end else begin
+            assert (r_place_q == '0 && r_join_q);
+          end
         end else begin
-          assert (r_place_q == '0 && r_cmd_out_q && cmd_r_q == r_record_q);
+          assert (r_ahead_q < r_queued);
+          assert (r_order_storage[R_ORDER_W'(r_order_read+R_ORDER_W'(r_ahead_q))] == r_tag_q);
+          assert (r_tags(r_order_storage, r_order_read, r_ahead_q, r_tag_q) == OUT_W'(r_place_q));
+          if (r_tag_q == TAG_RX) begin
+            assert (r_place_q < expected_count[CH_RX]);
+            assert (rx_storage[queue_slot(queue_read[CH_RX], r_place_q)] == r_rx_entry_q);
+          end else begin
+            assert (r_place_q == '0 && !r_join_q);
+          end
+        end
+        if (r_tag_q == TAG_RX)
+          assert (r_record_q == rx_record(r_rx_entry_q));
+          else assert (r_cmd_out_q && cmd_r_q == r_record_q);
+      end
+
+      // E lane: the issue of the last cycle, the copy of the queued ports and
+      // the tracked observation
+      assert (e_issued == e_issued_q);
+      if (e_issued_q) assert (e_port == e_port_q);
+      for (int i = 0; i < DEPTH; i++) begin
+        if (COUNT_W'(i) < queue_count[CH_EGR]) begin
+          assert (e_queued_port[i] ==
+                  egr_storage[queue_slot(queue_read[CH_EGR], COUNT_W'(i))].port);
+        end
+      end
+      if (e_tracking_q) begin
+        assert (e_ahead_q < egr_out_q);
+        if (e_wait_q == WAIT_W'(1)) begin
+          assert (accept_q[CH_EGR] && e_ahead_q == queue_count[CH_EGR]);
+          assert (egr_arrival == e_entry_q);
+        end else begin
+          assert (e_ahead_q < queue_count[CH_EGR]);
+          assert (egr_storage[queue_slot(queue_read[CH_EGR], e_ahead_q)] == e_entry_q);
         end
       end
     end
@@ -879,9 +1095,14 @@ module fv_evq
       if (s_own_issue) assert (s_seen == s_wanted);
       if (r_own_issue) assert (r_issue == r_record_q);
 
-      // Every accepted egress_obs issues in the next cycle, unchanged
-      assert (e_valid == egr_accept_q);
-      if (e_valid) assert (e_obs == egr_obs_q);
+      // egress_obs issue in acceptance order, unchanged, one cycle apart at
+      // least for one port, and an observation at the head that its port
+      // does not hold issues
+      if (e_valid) assert (egr_out_q != '0);
+      if (e_valid && e_issued_q) assert (e_obs.port != e_port_q);
+      if (e_own_issue) assert (e_obs == e_entry_q);
+      if (e_free) assert (e_valid);
+      if (e_tracking_q && e_ahead_q == '0) assert (hold_e == !e_free);
 
       // A command is accepted when its last record issues
       assert (cmd_accept == ((cmd_busy_q && !(s_cmd_out_q && !s_issue_cmd)
@@ -893,11 +1114,12 @@ module fv_evq
 `ifdef FV_BOUND
   always_comb begin
     if (rst_ni) begin
-      // The guard cannot force a second scrub inside one wait
-      if (s_tracking_q && s_forced_q) assert (32'(s_guard) < 32'(s_wait_q));
-      if (r_tracking_q && r_forced_q) assert (32'(r_guard) < 32'(r_wait_q));
       if (s_tracking_q && s_tag_q != TAG_S_CMD) assert (s_reach <= S_WAIT_MAX);
       if (r_tracking_q && r_tag_q == TAG_RX) assert (r_reach <= R_WAIT_MAX);
+      if (e_tracking_q) assert (e_reach <= E_WAIT_MAX);
+
+      // A credit freed by the E issue of the last cycle is owed or on its way
+      if (e_issued_q) assert (owed[CH_EGR] != '0 || credit[CH_EGR]);
 
       // Accepted events issue in time for their answer
       if (s_tracking_q && s_tag_q != TAG_S_CMD) begin
@@ -908,11 +1130,21 @@ module fv_evq
         assert (32'(r_wait_q) <= R_WAIT_MAX);
         assert (32'(r_wait_q) + R_WB <= ANSWER_MAX);
       end
-      assert (e_valid == egr_accept_q);
+      if (e_tracking_q) begin
+        assert (32'(e_wait_q) <= E_WAIT_MAX);
+        assert (32'(e_wait_q) + E_LATENCY - 1 <= ANSWER_MAX);
+      end
 
       // Rejected events are logged in the next cycle
       assert (err_valid == discard_q);
     end
+  end
+`endif
+
+`ifdef FV_COVER
+  // The E bound is reached
+  always_comb begin
+    if (rst_ni) cover (e_own_issue && 32'(e_wait_q) == E_WAIT_MAX);
   end
 `endif
 

@@ -57,6 +57,16 @@ module fv_evq_dut
     output cs_err_t        [             3:0]            err_o,
     output logic                                         hold_s_o,
     output logic                                         hold_r_o,
+    output logic                                         hold_e_o,
+
+    // Arrival registers and their checks, indexed send, fb, rx, egress
+    output logic           [             3:0] arrived_o,
+    output logic           [             3:0] checked_o,
+    output cs_send_req_t                      send_arrival_o,
+    output logic           [SEND_ENTRY_W-1:0] send_entry_o,
+    output cs_fb_in_t                         fb_arrival_o,
+    output cs_rx_pkt_t                        rx_arrival_o,
+    output cs_egress_obs_t                    egr_arrival_o,
 
     // Queues, indexed send, fb, rx, egress
     output logic           [      3:0][     COUNT_W-1:0] queue_count_o,
@@ -88,6 +98,8 @@ module fv_evq_dut
     output logic               cmd_busy_o,
     output logic               cmd_s_pending_o,
     output logic               cmd_r_pending_o,
+    output logic               cmd_s_join_o,
+    output logic               cmd_r_join_o,
     output logic [GUARD_W-1:0] s_guard_o,
     output logic [GUARD_W-1:0] r_guard_o,
 
@@ -104,64 +116,87 @@ module fv_evq_dut
     output logic [COUNT_W-1:0]                         r_hold_count_o,
     output logic [  DEPTH-1:0][  CTX_W-1:0]            r_hold_ctx_o,
     output logic [  DEPTH-1:0][    T_W-1:0]            r_hold_t_o,
-    output logic [  DEPTH-1:0][    I_R-1:0]            r_hold_mask_o
+    output logic [  DEPTH-1:0][    I_R-1:0]            r_hold_mask_o,
+
+    // E lane: issue of the last cycle and the copy of the queued ports
+    output logic                          e_issued_o,
+    output logic [PORT_W-1:0]             e_port_o,
+    output logic [ DEPTH-1:0][PORT_W-1:0] e_queued_port_o
 );
 
   cs_evq #(
       .CFG(CS_CFG_FORMAL)
   ) u_evq (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .params_i        (params_i),
-      .init_done_i     (init_done_i),
-      .send_valid_i    (send_valid_i),
-      .send_req_i      (send_req_i),
-      .send_credit_o   (send_credit_o),
-      .fb_valid_i      (fb_valid_i),
-      .fb_in_i         (fb_in_i),
-      .fb_credit_o     (fb_credit_o),
-      .rx_valid_i      (rx_valid_i),
-      .rx_pkt_i        (rx_pkt_i),
-      .rx_credit_o     (rx_credit_o),
-      .egr_valid_i     (egr_valid_i),
-      .egr_obs_i       (egr_obs_i),
-      .egr_credit_o    (egr_credit_o),
-      .port_mark_i     (port_mark_i),
-      .port_mark_t_i   (port_mark_t_i),
-      .s_valid_o       (s_valid_o),
-      .s_issue_o       (s_issue_o),
-      .r_valid_o       (r_valid_o),
-      .r_issue_o       (r_issue_o),
-      .e_valid_o       (e_valid_o),
-      .e_obs_o         (e_obs_o),
-      .e_next_valid_o  (),
-      .e_next_port_o   (),
-      .scrub_send_idx_i(scrub_send_idx_i),
-      .scrub_flow_idx_i(scrub_flow_idx_i),
-      .scrub_recv_idx_i(scrub_recv_idx_i),
-      .cmd_valid_i     (cmd_valid_i),
-      .cmd_s_en_i      (cmd_s_en_i),
-      .cmd_s_i         (cmd_s_i),
-      .cmd_r_en_i      (cmd_r_en_i),
-      .cmd_r_i         (cmd_r_i),
-      .cmd_accept_o    (cmd_accept_o),
-      .quiesce_req_i   (quiesce_req_i),
-      .quiesce_ack_o   (quiesce_ack_o),
-      .err_valid_o     (err_valid_o),
-      .err_o           (err_o),
-      .hold_s_o        (hold_s_o),
-      .hold_r_o        (hold_r_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .params_i         (params_i),
+      .init_done_i      (init_done_i),
+      .send_valid_i     (send_valid_i),
+      .send_req_i       (send_req_i),
+      .send_credit_o    (send_credit_o),
+      .fb_valid_i       (fb_valid_i),
+      .fb_in_i          (fb_in_i),
+      .fb_credit_o      (fb_credit_o),
+      .rx_valid_i       (rx_valid_i),
+      .rx_pkt_i         (rx_pkt_i),
+      .rx_credit_o      (rx_credit_o),
+      .egr_valid_i      (egr_valid_i),
+      .egr_obs_i        (egr_obs_i),
+      .egr_credit_o     (egr_credit_o),
+      .port_mark_i      (port_mark_i),
+      .port_mark_t_i    (port_mark_t_i),
+      .s_valid_o        (s_valid_o),
+      .s_issue_o        (s_issue_o),
+      .r_valid_o        (r_valid_o),
+      .r_issue_o        (r_issue_o),
+      .e_valid_o        (e_valid_o),
+      .e_obs_o          (e_obs_o),
+      .e_next_valid_o   (),
+      .e_next_port_o    (),
+      .scrub_send_idx_i (scrub_send_idx_i),
+      .scrub_flow_idx_i (scrub_flow_idx_i),
+      .scrub_recv_idx_i (scrub_recv_idx_i),
+      .cmd_valid_i      (cmd_valid_i),
+      .cmd_s_en_i       (cmd_s_en_i),
+      .cmd_s_i          (cmd_s_i),
+      .cmd_r_en_i       (cmd_r_en_i),
+      .cmd_r_i          (cmd_r_i),
+      .cmd_accept_o     (cmd_accept_o),
+      .quiesce_req_i    (quiesce_req_i),
+      .quiesce_ack_o    (quiesce_ack_o),
+      .err_valid_o      (err_valid_o),
+      .err_o            (err_o),
+      .hold_s_o         (hold_s_o),
+      .hold_r_o         (hold_r_o),
+      .hold_e_o         (hold_e_o),
+      .scrub_starved_s_o(),
+      .scrub_starved_r_o()
   );
+
+  // Arrivals
+  assign arrived_o[0] = u_evq.send_arrived;
+  assign arrived_o[1] = u_evq.fb_arrived;
+  assign arrived_o[2] = u_evq.rx_arrived;
+  assign arrived_o[3] = u_evq.egr_arrived;
+  assign checked_o[0] = u_evq.send_arrived;
+  assign checked_o[1] = u_evq.fb_checked;
+  assign checked_o[2] = u_evq.rx_checked;
+  assign checked_o[3] = u_evq.egr_checked;
+  assign send_arrival_o = u_evq.send_arrival;
+  assign send_entry_o = u_evq.send_entry;
+  assign fb_arrival_o = u_evq.fb_arrival;
+  assign rx_arrival_o = u_evq.rx_arrival;
+  assign egr_arrival_o = u_evq.egr_arrival;
 
   // Queues
   assign queue_count_o[0] = u_evq.u_send_queue.count;
   assign queue_count_o[1] = u_evq.u_fb_queue.count;
   assign queue_count_o[2] = u_evq.u_rx_queue.count;
   assign queue_count_o[3] = u_evq.u_egr_queue.count;
-  assign queue_read_o[0]  = u_evq.u_send_queue.read_pointer;
-  assign queue_read_o[1]  = u_evq.u_fb_queue.read_pointer;
-  assign queue_read_o[2]  = u_evq.u_rx_queue.read_pointer;
-  assign queue_read_o[3]  = u_evq.u_egr_queue.read_pointer;
+  assign queue_read_o[0] = u_evq.u_send_queue.read_pointer;
+  assign queue_read_o[1] = u_evq.u_fb_queue.read_pointer;
+  assign queue_read_o[2] = u_evq.u_rx_queue.read_pointer;
+  assign queue_read_o[3] = u_evq.u_egr_queue.read_pointer;
   assign queue_write_o[0] = u_evq.u_send_queue.write_pointer;
   assign queue_write_o[1] = u_evq.u_fb_queue.write_pointer;
   assign queue_write_o[2] = u_evq.u_rx_queue.write_pointer;
@@ -210,6 +245,8 @@ module fv_evq_dut
   assign cmd_busy_o      = u_evq.cmd_busy_q;
   assign cmd_s_pending_o = u_evq.cmd_s_pending_q;
   assign cmd_r_pending_o = u_evq.cmd_r_pending_q;
+  assign cmd_s_join_o    = u_evq.cmd_s_join_q;
+  assign cmd_r_join_o    = u_evq.cmd_r_join_q;
   assign s_guard_o       = u_evq.s_guard_q;
   assign r_guard_o       = u_evq.r_guard_q;
   assign s_hold_recent_o = u_evq.u_s_hold.valid_q;
@@ -223,5 +260,10 @@ module fv_evq_dut
   assign r_hold_ctx_o    = u_evq.u_r_hold.queued_ctx_q;
   assign r_hold_t_o      = u_evq.u_r_hold.queued_t_q;
   assign r_hold_mask_o   = u_evq.u_r_hold.mask_q;
+
+  // E lane
+  assign e_issued_o      = u_evq.e_issued_q;
+  assign e_port_o        = u_evq.e_port_q;
+  assign e_queued_port_o = u_evq.e_queued_port_q;
 
 endmodule
