@@ -31,13 +31,13 @@ module sva_answer_bound
   // Longest wait from acceptance to issue, from the proof. At most 8
   // operations are ahead in the S lane and 4 in the R lane, each issues
   // after at most I_S or I_R held cycles, the event itself can be held as
-  // long, and the first issue comes a cycle after acceptance. At most 3
-  // observations are ahead in the E lane, and each of them and the
-  // observation itself can be held one cycle, but a hold in the first cycle
-  // needs an issue in the acceptance cycle, which leaves only 2 ahead.
+  // long, and the first issue comes a cycle after acceptance. At most 2
+  // observations are ahead in the E lane once the credits in flight are
+  // counted, and each of them and the observation itself can be held one
+  // cycle.
   localparam int unsigned S_WAIT = 1 + 2 * CFG.queue_depth * (1 + I_S) + I_S;
   localparam int unsigned R_WAIT = 1 + CFG.queue_depth * (1 + I_R) + I_R;
-  localparam int unsigned E_WAIT = 2 * CFG.queue_depth - 1;
+  localparam int unsigned E_WAIT = 2 * CFG.queue_depth - 2;
   localparam longint unsigned S_WAIT_MAX = 64'(S_WAIT);
   localparam longint unsigned R_WAIT_MAX = 64'(R_WAIT);
   localparam longint unsigned E_WAIT_MAX = 64'(E_WAIT);
