@@ -310,9 +310,12 @@ burst of one port at full credit rate runs at one observation per two cycles,
 and its credits come back at that rate.
 
 An egress_obs presented in cycle *c* is answered at *c*\ +10 when the E lane
-is empty and no hold applies, and later by the cycles it waits. With four
-entries at most three observations wait ahead of it, so it issues at most
-2 * ``queue_depth`` = 8 cycles after acceptance and is answered within 17.
+is empty and no hold applies, and later by the cycles it waits. It issues at
+most 2 * ``queue_depth`` - 2 = 6 cycles after acceptance and is answered
+within 15. The worst case is an issue of its port in the acceptance cycle
+with two more observations of that port ahead. Then the credit of the one
+that issued a cycle earlier has not reached the source yet, so no more can
+be queued (``formal/README.rst``, answer_bound).
 
 cs_egress reads a port's window in the issue cycle, at the port of
 ``e_obs_o``. That port comes from the acceptance register or the queue head,
