@@ -290,17 +290,17 @@ covers the row, or says that none does yet.
      - Four egress_obs of port 2 presented in cycles 10 to 13. With the
        E-lane hold they issue in 11, 13, 15 and 17, but the queues and
        answer_bound proofs, and their SVA twins that run in every top-level
-       test, still require every egress_obs to issue in the cycle after its
-       acceptance, and both twins fail for the second observation.
+       test, still required every egress_obs to issue in the cycle after its
+       acceptance, and both twins failed for the second observation.
      - Medium
-     - Open. The recount with the hold: at most three observations wait
-       ahead of one, each issues at most two cycles after the one before,
-       so an egress_obs issues at most 2 * ``queue_depth`` = 8 cycles after
-       acceptance and is answered within 17, far inside 64. The properties
-       and the answer-bound section of the proofs' README must state that
-       bound and the spacing instead of the next-cycle issue.
-     - ``review_e_lane`` (the two twins fail on the merged RTL, listed as
-       known).
+     - Recounted with the hold, at most three observations wait ahead of
+       one and each issues at most two cycles after the one before, so an
+       egress_obs issues at most 2 * ``queue_depth`` - 2 = 6 cycles after
+       acceptance and is answered within 15, far inside 64. The proofs and
+       their twins now state that bound and the spacing.
+     - ``review_e_lane`` (longest wait 5 cycles after the issue cycle, 15
+       cycles to the answer), ``make formal PROP=queues`` and ``make formal
+       PROP=answer_bound``.
    * - 31
      - Observations of ports 2, 2 and 3 presented in cycles 10, 11 and 12.
        The specification's E-lane text answers an observation that is not

@@ -486,8 +486,7 @@ in the requirements.
        with held observations queued, then the same port at the first
        credits, must start the count and the spacing afresh.
      - The E-lane rule, ``MARK_LAG``, reset requirements, findings 30 and 31
-     - Written, fails on the SVA twins of finding 30 (listed in the known
-       issues)
+     - Written
    * - ``review_hold_load``
      - PARAM_LOADs that alternate between the default set and one with
        ``ctrl_interval`` = 4 ms, ``w_min`` = 2^22 ns, ``bucket`` = 20 ms and
