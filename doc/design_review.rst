@@ -298,8 +298,8 @@ covers the row, or says that none does yet.
        egress_obs issues at most 2 * ``queue_depth`` - 2 = 6 cycles after
        acceptance and is answered within 15, far inside 64. The proofs and
        their twins now state that bound and the spacing.
-     - ``review_e_lane`` (longest wait 5 cycles after the issue cycle, 15
-       cycles to the answer), ``make formal PROP=queues`` and ``make formal
+     - ``review_e_lane`` (issue 6 cycles after acceptance and answer after
+       15 at the longest), ``make formal PROP=queues`` and ``make formal
        PROP=answer_bound``.
    * - 31
      - Observations of ports 2, 2 and 3 presented in cycles 10, 11 and 12.
