@@ -5,14 +5,19 @@ SIM ?= poppy
 
 # Simulator
 POPPY_CACHE := $(BUILD)/poppy/cache
-POPPY_FLAGS := --timescale 1ns/1ps --threads 1 --cache $(POPPY_CACHE)
+# Poppy compiles each run anew, on as many threads as it finds by default, and
+# those builds took about three times the CPU of one thread for the same run.
+# One build thread a run keeps JOBS runs on JOBS cores.
+POPPY_FLAGS := --timescale 1ns/1ps --threads 1 --build-threads 1 --cache $(POPPY_CACHE)
 
 # The design runs in two states from values drawn from the run's seed.
 # This hides X, so suite entries marked x run in four states from X.
 poppy_init_random = --two-state=random $(addprefix --two-state-module ,$(DESIGN_MODULES))
 poppy_init_x =
 
-# $(call sim_build_poppy,FILES,TOP,DIR): each run compiles for itself
+# $(call sim_build_poppy,FILES,TOP,DIR): each run compiles for itself. Its batch
+# mode shares one compile between runs, but not under --two-state, which every
+# run from random state needs.
 sim_build_poppy = mkdir -p $(POPPY_CACHE)
 
 # $(call sim_run_poppy,FILES,TOP,DIR,SEED,PLUSARGS)
