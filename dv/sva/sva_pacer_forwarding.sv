@@ -92,6 +92,7 @@ module sva_pacer_forwarding
   logic     [VT_EXT_W-1:0] vt_expected;
   logic                  f_flow;
   logic                  f_check;
+  cs_frow_t              tag_serial;
   logic                  d_check;
   logic                  d_known;
   logic     [   T_W-1:0] deadline_serial;
@@ -129,6 +130,10 @@ module sva_pacer_forwarding
       idle_tag   = tag_shadow[int'(v_op_i.issue.flow)];
     end
     vt_expected = advance_vt(v_op_i, vt_serial, idle_known, idle_tag, idle_i, increment_i, burst_i);
+
+    // The assertion samples its consequent every cycle, so read the shadow only where it exists
+    tag_serial = '0;
+    if (tag_shadow.exists(int'(f_op_i.issue.flow))) tag_serial = tag_shadow[int'(f_op_i.issue.flow)];
 
     d_known = 1'b0;
     deadline_serial = '0;
@@ -180,7 +185,7 @@ module sva_pacer_forwarding
   forwarding_tag_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) f_check |-> tag(
       flow_old_i
-  ) == tag_shadow[int'(f_op_i.issue.flow)])
+  ) == tag_serial)
   else
     $error(
         "flow %0d op %0d: F or binding differs from the serial update",
