@@ -10,6 +10,7 @@ BUILD := build
 RTL_F := rtl/cs.f
 SIM_F := rtl/cs_sim.f
 TB_F := dv/tb/tb.f
+SVA_F := dv/sva/sva.f
 SUITE := dv/tests/suite.txt
 LINT_TOPS ?= cs_top cs_top_layout cs_top_formal
 ELAB_TOPS ?= $(LINT_TOPS)
@@ -51,9 +52,15 @@ TB_TOP := tb_$(UNIT)
 TB_FILES := -f dv/unit/$(UNIT)/$(UNIT).f
 TB_PLUSARGS := +SEED=$(SEED)
 else
-TB_NAME := top
+# One size of the block a build (full, layout or small), and the SVA twins of
+# the proofs where SVA=1. Left empty, the runner takes both from the suite line
+# of the test.
+SIZE_DEFINE_full :=
+SIZE_DEFINE_layout := +define+CS_TB_SIZE_LAYOUT
+SIZE_DEFINE_small := +define+CS_TB_SIZE_SMALL
+TB_NAME := top_$(SIZE)$(if $(filter 1,$(SVA)),_sva)
 TB_TOP := tb_top
-TB_FILES := -f $(SIM_F) -f $(TB_F)
+TB_FILES := $(SIZE_DEFINE_$(SIZE)) -f $(SIM_F) -f $(TB_F) $(if $(filter 1,$(SVA)),-f $(SVA_F))
 TB_PLUSARGS := +TEST=$(TEST) +SEED=$(SEED)
 endif
 TB_DIR := $(BUILD)/$(SIM)/$(TB_NAME)
@@ -71,8 +78,16 @@ ifeq ($(filter random x,$(INIT)),)
 $(error INIT must be random or x)
 endif
 
+ifneq ($(filter-out full layout small,$(SIZE)),)
+$(error SIZE must be full, layout or small)
+endif
+ifneq ($(filter-out 0 1,$(SVA)),)
+$(error SVA must be 0 or 1)
+endif
+
 RUNNER := $(PYTHON) scripts/run_tests.py --sim $(SIM) --init $(INIT) --jobs $(JOBS) \
-  --timeout $(TIMEOUT) --logs $(BUILD)/tests/$(SIM) --plusargs '$(PLUSARGS)'
+  --timeout $(TIMEOUT) --logs $(BUILD)/tests/$(SIM) --plusargs '$(PLUSARGS)' \
+  --sizes-from $(SUITE) $(if $(SIZE),--size $(SIZE)) $(if $(SVA),--sva $(SVA))
 
 .PHONY: help lint test elab synth synth-units mutants formal coverage sim-build sim-run check-tools
 
@@ -93,8 +108,11 @@ help:
 	@echo "  SIM=$(SIM)  the team simulator (default) or verilator"
 	@echo "  INIT=random  the design starts from random state; INIT=x starts it from X"
 	@echo "  PLUSARGS='+name=value'  more plusargs for every run"
+	@echo "  SIZE=full|layout|small  size of the block in a top-level run (default: as the suite lists the test)"
+	@echo "  SVA=0|1  build the SVA twins of the proofs into a top-level run (default: as the suite)"
 	@echo "  TIMEOUT=$(TIMEOUT)  seconds for each run (a build may take an hour)"
-	@echo "Suite lines are 'top NAME SEED' or 'unit NAME SEED', then 'x' to start from X, then 'known' for a listed known issue."
+	@echo "Suite lines are 'top NAME SEED [SIZE] [sva]' or 'unit NAME SEED', then 'x' to start from X,"
+	@echo "then 'known' for a listed known issue."
 	@echo "Tools and their versions are listed in tools/README.rst."
 
 lint:
@@ -261,10 +279,13 @@ check-tools:
 # the environment. Each run writes its own data file, named like its log, and
 # a run that stops on an error writes none. Known issues and the X-start
 # repeats of a seed are left out of the suite, since they add nothing here.
+# Each size in COVERAGE_SIZES is one top-level build, without the SVA twins,
+# and the suite's runs at other sizes are left out.
 
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_MIN ?= 90
 COVERAGE_KINDS ?= top unit
+COVERAGE_SIZES ?= full layout small
 
 ifeq ($(COVERAGE),1)
 TB_DIR := $(COVERAGE_DIR)/verilator/$(TB_NAME)
@@ -281,7 +302,7 @@ coverage:
 	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/annotated
 	mkdir -p $(COVERAGE_DIR)/data
 	$(PYTHON) scripts/coverage_report.py --suite $(SUITE) --kinds '$(COVERAGE_KINDS)' \
-	  --write-suite $(COVERAGE_DIR)/suite.txt
+	  --sizes '$(COVERAGE_SIZES)' --write-suite $(COVERAGE_DIR)/suite.txt
 	status=0
 	COVERAGE=1 $(PYTHON) scripts/run_tests.py --sim verilator --jobs $(JOBS) --timeout $(TIMEOUT) \
 	  --logs $(COVERAGE_DIR)/logs --plusargs '$(PLUSARGS)' --suite $(COVERAGE_DIR)/suite.txt || status=$$?
@@ -292,7 +313,7 @@ coverage:
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat >/dev/null
 	$(PYTHON) scripts/coverage_report.py --data $(COVERAGE_DIR)/merged.dat --runs $(COVERAGE_DIR)/data \
-	  --suite $(SUITE) --kinds '$(COVERAGE_KINDS)' --rtl $(RTL_F) --exclusions dv/coverage/exclusions.txt \
+	  --suite $(SUITE) --kinds '$(COVERAGE_KINDS)' --sizes '$(COVERAGE_SIZES)' --rtl $(RTL_F) --exclusions dv/coverage/exclusions.txt \
 	  --cover-points dv/coverage/cover_points.sv --min $(COVERAGE_MIN) | tee $(COVERAGE_DIR)/report.txt
 	if [ $$status -ne 0 ]; then
 	  echo "coverage: the suite failed in Verilator, see $(COVERAGE_DIR)/logs" >&2

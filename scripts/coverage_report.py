@@ -11,7 +11,8 @@ from pathlib import Path
 
 HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(.*)' (\d+)$")
-ENTRY = re.compile(r"^(top|unit)\s+([A-Za-z_][A-Za-z0-9_]*)\s+([1-9][0-9]*)(?:\s+(x))?(?:\s+(known))?$")
+ENTRY = re.compile(r"^(top|unit)\s+([A-Za-z_][A-Za-z0-9_]*)\s+([1-9][0-9]*)"
+                   r"(?:\s+(full|layout|small))?(?:\s+(sva))?(?:\s+(x))?(?:\s+(known))?$")
 LABEL = re.compile(r"\b([A-Za-z_]\w*)\s*:\s*cover\s+property\b")
 EXCLUSION = re.compile(r'^(\S+)\s+(?:"([^"]+)"(?:\s+\[(\w+)\])?|(`ifndef SYNTHESIS))\s+(\S.*)$')
 
@@ -205,12 +206,14 @@ def percent(hit, total):
     return f"{hit:5d}/{total:<5d} {100.0 * hit / total:6.1f}%" if total else f"{'-':>19s}"
 
 
-def suite_runs(suite, kinds):
+def suite_runs(suite, kinds, sizes):
     """Entries that count for coverage, and the notes on those left out.
 
     A known issue fails by definition, so its run would add nothing. Verilator
     has two states only, so an entry that starts from X repeats the entry of
-    the same seed when the suite also has that one.
+    the same seed when the suite also has that one. Top-level entries run at
+    the sizes chosen only, since each size is a build of its own, and without
+    the SVA twins, which the simulator runs.
     """
     if not Path(suite).is_file():
         raise Failure(f"missing suite {suite}")
@@ -223,20 +226,25 @@ def suite_runs(suite, kinds):
         if not match:
             raise Failure(f"{suite}:{number}: cannot parse '{raw.strip()}'")
         entries.append((text, match.groups()))
-    plain = {groups[:3] for _, groups in entries if not groups[3]}
+    plain = {groups[:3] for _, groups in entries if not groups[5]}
     runs, notes = [], []
     for kind in sorted({groups[0] for _, groups in entries} - kinds):
         count = sum(1 for _, groups in entries if groups[0] == kind)
         notes.append(f"{count} {kind} entries, not chosen")
-    for text, (kind, name, seed, start_x, known) in entries:
+    for text, (kind, name, seed, size, _, start_x, known) in entries:
+        size = size or "full"
         if kind not in kinds:
             continue
         if known:
             notes.append(f"{text}: a listed known issue, not run")
         elif start_x and (kind, name, seed) in plain:
             notes.append(f"{text}: the same run as without x in Verilator, not repeated")
+        elif kind == "top" and size not in sizes:
+            notes.append(f"{text}: {size} size, not built here")
         else:
-            runs.append((text, f"{kind}_{name}_{seed}{'_x' if start_x else ''}.dat"))
+            line = " ".join(field for field in (kind, name, seed, size if kind == "top" else None,
+                                                 "x" if start_x else None) if field)
+            runs.append((line, f"{kind}_{name}_{seed}{'_x' if start_x else ''}.dat"))
     return runs, notes
 
 
@@ -251,14 +259,18 @@ def main():
     parser.add_argument("--cover-points")
     parser.add_argument("--min", type=float, default=90.0, help="percent of lines and of branches")
     parser.add_argument("--kinds", default="top unit", help="suite entries to run: top, unit or both")
+    parser.add_argument("--sizes", default="full layout small", help="sizes of the top-level runs")
     args = parser.parse_args()
     kinds = set(args.kinds.split())
+    sizes = set(args.sizes.split())
+    if not sizes or not sizes <= {"full", "layout", "small"}:
+        parser.error(f"--sizes takes full, layout and small, not '{args.sizes}'")
     if not kinds or not kinds <= {"top", "unit"}:
         parser.error(f"--kinds takes top and unit, not '{args.kinds}'")
 
     if args.write_suite:
         try:
-            runs, _ = suite_runs(args.suite, kinds)
+            runs, _ = suite_runs(args.suite, kinds, sizes)
         except Failure as failure:
             print(f"ERROR: {failure}")
             return 1
@@ -272,7 +284,7 @@ def main():
     try:
         rtl_files = read_file_list(args.rtl)
         rtl_dirs = {str(Path(name).parent) for name in rtl_files}
-        runs, notes = suite_runs(args.suite, kinds)
+        runs, notes = suite_runs(args.suite, kinds, sizes)
         missing = [text for text, data in runs if not (Path(args.runs) / data).is_file()]
         points = read_data(args.data)
         sources = {}

@@ -13,9 +13,13 @@ import threading
 import time
 from pathlib import Path
 
-# A line ending in "known" is a listed known issue: its failure is reported but does not
-# fail the run, and a pass fails it until the known-issues list is brought up to date.
-ENTRY = re.compile(r"^(top|unit)\s+([A-Za-z_][A-Za-z0-9_]*)\s+([1-9][0-9]*)(?:\s+(x))?(?:\s+(known))?$")
+# A top-level line may name the size of the block (full, layout or small; full when
+# left out) and "sva" for a build with the SVA twins of the proofs. A line ending in
+# "known" is a listed known issue: its failure is reported but does not fail the run,
+# and a pass fails it until the known-issues list is brought up to date.
+ENTRY = re.compile(r"^(top|unit)\s+([A-Za-z_][A-Za-z0-9_]*)\s+([1-9][0-9]*)"
+                   r"(?:\s+(full|layout|small))?(?:\s+(sva))?(?:\s+(x))?(?:\s+(known))?$")
+SIZES = ("full", "layout", "small")
 VERDICT = re.compile(r"^\s*TEST (PASSED|FAILED)\s*$")
 FINISH = re.compile(r"^- .*: Verilog \$finish$")
 
@@ -27,15 +31,45 @@ def parse(lines, origin):
         if not text:
             continue
         match = ENTRY.match(text)
-        if match:
-            entries.append(match.groups())
-        else:
+        if not match:
             errors.append(f"{origin}:{number}: cannot parse '{raw.strip()}'")
+        elif match.group(1) == "unit" and (match.group(4) or match.group(5)):
+            errors.append(f"{origin}:{number}: a unit testbench has no size or SVA build")
+        else:
+            entries.append(match.groups())
     return entries, errors
 
 
-def make_vars(kind, name):
-    return ["KIND=top"] if kind == "top" else ["KIND=unit", f"UNIT={name}"]
+def complete(entry, suite, size, sva):
+    """Size and SVA build of an entry from the command line: as given, else as the suite lists the test."""
+    kind, name, seed, entry_size, entry_sva, start_x, known = entry
+    if kind != "top":
+        return entry
+    listed = [found for found in suite if found[:2] == (kind, name)]
+    if size is None:
+        size = entry_size or (listed[0][3] if listed else None) or "full"
+    if sva is None:
+        sva = bool(entry_sva) or (bool(listed[0][4]) if listed else False)
+    return (kind, name, seed, size, "sva" if sva else None, start_x, known)
+
+
+def bench_of(entry):
+    kind, name, _, size, sva = entry[:5]
+    if kind == "unit":
+        return (kind, name)
+    return (kind, f"top_{size or 'full'}{'_sva' if sva else ''}")
+
+
+def make_vars(bench):
+    kind, name = bench
+    if kind == "unit":
+        return ["KIND=unit", f"UNIT={name}"]
+    _, size, *sva = name.split("_")
+    return ["KIND=top", f"SIZE={size}", f"SVA={1 if sva else 0}"]
+
+
+def label_of(entry):
+    return " ".join(field for field in entry if field)
 
 
 def run(command, log, timeout):
@@ -88,6 +122,9 @@ def main():
     parser.add_argument("--logs", required=True)
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=float, default=900, help="seconds for each run")
+    parser.add_argument("--sizes-from", help="suite that gives the size and SVA build of a test")
+    parser.add_argument("--size", choices=SIZES)
+    parser.add_argument("--sva", choices=("0", "1"))
     # A coverage build of the top-level bench takes over 15 minutes on two busy cores
     parser.add_argument("--build-timeout", type=float, default=3600, help="seconds for each build")
     args = parser.parse_args()
@@ -100,6 +137,10 @@ def main():
             errors += bad
         else:
             errors.append(f"{args.suite}: no such suite")
+    if args.sizes_from:
+        listed, _ = parse(Path(args.sizes_from).read_text().splitlines(), args.sizes_from)
+        sva = None if args.sva is None else args.sva == "1"
+        entries = [complete(entry, listed, args.size, sva) for entry in entries]
     for error in errors:
         print(f"FAIL  {error}", flush=True)
 
@@ -109,14 +150,15 @@ def main():
     jobs = max(1, args.jobs)
 
     # Each testbench is built once, and its runs are queued as soon as its build
-    # is done. A bench's runs go ahead of the builds after it, and the top-level
-    # bench, which builds longest and has the longest runs, goes first.
+    # is done, ahead of the builds still waiting. The top-level benches, which
+    # build longest and have the longest runs, go first, in the order in which
+    # the suite first names them, and runs keep the suite's order.
     benches = {}
     for entry in entries:
-        kind, name = entry[0], entry[1]
-        benches.setdefault((kind, name if kind == "unit" else "top"), []).append(entry)
-    order = sorted(benches, key=lambda bench: (bench[0] != "top", bench[1]))
+        benches.setdefault(bench_of(entry), []).append(entry)
+    order = sorted(benches, key=lambda bench: bench[0] != "top")
     rank = {bench: number for number, bench in enumerate(order)}
+    place = {id(entry): number for number, entry in enumerate(entries)}
 
     tasks = queue.PriorityQueue()
     results = queue.Queue()
@@ -130,21 +172,20 @@ def main():
             if task is None:
                 return
             if task[0] == "build":
-                kind, name = task[1]
-                log = logs / f"build_{name}.log"
-                command = common + ["sim-build"] + make_vars(kind, name)
+                log = logs / f"build_{task[1][1]}.log"
+                command = common + ["sim-build"] + make_vars(task[1])
             else:
-                kind, name, seed, init, known = task[1]
+                kind, name, seed, _, _, init, known = task[1]
                 log = logs / f"{kind}_{name}_{seed}{'_x' if init else ''}.log"
                 command = common + ["sim-run", f"SEED={seed}", f"INIT={init or args.init}",
-                                    f"PLUSARGS={args.plusargs}"] + make_vars(kind, name)
+                                    f"PLUSARGS={args.plusargs}"] + make_vars(bench_of(task[1]))
                 if kind == "top":
                     command.append(f"TEST={name}")
             outcome = run(command, log, args.build_timeout if task[0] == "build" else args.timeout)
             # Queue the runs before taking the next task, so they go ahead of the next build
             if task[0] == "build" and outcome[0] == 0:
                 for entry in benches[task[1]]:
-                    tasks.put(((rank[task[1]], 1), next(serial), ("run", entry)))
+                    tasks.put(((0, 1), place[id(entry)], ("run", entry)))
             results.put((task, log) + outcome)
 
     workers = [threading.Thread(target=work, daemon=True) for _ in range(jobs)]
@@ -163,16 +204,15 @@ def main():
             if code != 0:
                 print(f"build of {bench[1]} failed ({'time-out' if code is None else f'exit {code}'}), see {log}")
                 print(tail(log), flush=True)
-                for kind, name, seed, init, known in benches[bench]:
-                    label = f"{kind} {name} {seed}" + (" x" if init else "") + (" known" if known else "")
-                    print(f"FAIL  {label}  (build failed)", flush=True)
+                for entry in benches[bench]:
+                    print(f"FAIL  {label_of(entry)}  (build failed)", flush=True)
                     failed += 1
                 continue
             print(f"built {bench[1]}  ({seconds:.0f} s)", flush=True)
             waiting += len(benches[bench])
             continue
-        kind, name, seed, init, known = task[1]
-        label = f"{kind} {name} {seed}" + (" x" if init else "") + (" known" if known else "")
+        known = task[1][-1]
+        label = label_of(task[1])
         ok, reason = verdict(code, log)
         if known and ok:
             failed += 1

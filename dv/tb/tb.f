@@ -9,4 +9,3 @@ dv/tb/cs_tb_credit_check.sv
 dv/tb/cs_tb_axi_check.sv
 dv/tb/cs_tb_dut.sv
 dv/tb/tb_top.sv
--f dv/sva/sva.f

@@ -16,24 +16,26 @@ module tb_top;
       .obs (obs_layout)
   );
 `else
-  // The full-size block, and a small one for tests that need indices past the counts
-  cs_dut_if pins_full (clk);
-  cs_obs_if obs_full (clk);
-  cs_dut_if pins_small (clk);
-  cs_obs_if obs_small (clk);
+  // One block per build, at the size the runner chose
+`ifdef CS_TB_SIZE_SMALL
+  localparam cs_cfg_t TB_CFG = CS_CFG_FORMAL;
+  localparam string TB_SIZE = "small";
+`elsif CS_TB_SIZE_LAYOUT
+  localparam cs_cfg_t TB_CFG = CS_CFG_LAYOUT;
+  localparam string TB_SIZE = "layout";
+`else
+  localparam cs_cfg_t TB_CFG = CS_CFG_DEFAULT;
+  localparam string TB_SIZE = "full";
+`endif
+
+  cs_dut_if pins (clk);
+  cs_obs_if obs (clk);
 
   cs_tb_dut #(
-      .CFG(CS_CFG_DEFAULT)
-  ) u_full (
-      .pins(pins_full),
-      .obs (obs_full)
-  );
-
-  cs_tb_dut #(
-      .CFG(CS_CFG_FORMAL)
-  ) u_small (
-      .pins(pins_small),
-      .obs (obs_small)
+      .CFG(TB_CFG)
+  ) u_dut (
+      .pins(pins),
+      .obs (obs)
   );
 `endif
 
@@ -87,13 +89,11 @@ module tb_top;
     longint unsigned extra;
     cs_test test;
     cs_env env;
-    bit use_small;
 
 `ifdef CS_TB_NETLIST
     quiet(pins_layout);
 `else
-    quiet(pins_full);
-    quiet(pins_small);
+    quiet(pins);
 `endif
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke_send";
@@ -120,15 +120,15 @@ module tb_top;
     env = new(CS_CFG_LAYOUT, pins_layout, obs_layout);
     env.sb.pins_only = 1;
 `else
-    use_small = test.small_cfg() || $test$plusargs("SMALL");
-    if (cycle_budget == 0) cycle_budget = test.budget() + (use_small ? 1000 : 20_000);
-    if (use_small) $display("test %s, seed %0d, small size, budget %0d cycles", test_name, seed,
-                            cycle_budget);
-    else $display("test %s, seed %0d, full size, budget %0d cycles", test_name, seed, cycle_budget);
-
-    // The copy not in use stays in reset
-    if (use_small) env = new(CS_CFG_FORMAL, pins_small, obs_small);
-    else env = new(CS_CFG_DEFAULT, pins_full, obs_full);
+    if (test.small_cfg() && TB_CFG != CS_CFG_FORMAL) begin
+      $display("ERROR: test %s needs the small size, and this build is %s", test_name, TB_SIZE);
+      $display("TEST FAILED");
+      $finish;
+    end
+    if (cycle_budget == 0) cycle_budget = test.budget() + (TB_CFG == CS_CFG_FORMAL ? 1000 : 20_000);
+    $display("test %s, seed %0d, %s size, budget %0d cycles", test_name, seed, TB_SIZE,
+             cycle_budget);
+    env = new(TB_CFG, pins, obs);
 `endif
     test.bind_env(env);
 
