@@ -11,16 +11,28 @@ their own chapters and not here.
 Testbench
 ---------
 
-``tb_top`` holds two copies of the block on one 2.5 ns clock: the default
-size, and the small size of ``CS_CFG_FORMAL`` (8 contexts, 16 flows). A test
-runs on one of them and holds the other in reset. We need the small copy
-because at the default size every index field of a port struct covers
-exactly the configured count, so ``ST_RANGE``, ``ERR_RANGE`` and
-``CST_BAD_INDEX`` cannot occur there. ``+SMALL`` moves any test to the small
-copy.
+``tb_top`` holds one copy of the block on a 2.5 ns clock, at the size that
+the build chose: the default (full) size, the layout size of
+``CS_CFG_LAYOUT`` (512 contexts, 2,048 flows) or the small size of
+``CS_CFG_FORMAL`` (8 contexts, 16 flows). Each line of ``dv/tests/suite.txt``
+names the size of its run, and ``make test TEST=name`` takes it from there
+unless ``SIZE`` is given. We need the small size because at the other sizes
+every index field of a port struct covers exactly the configured count, so
+``ST_RANGE``, ``ERR_RANGE`` and ``CST_BAD_INDEX`` cannot occur there. A test
+that needs it refuses to run in another build.
+
+Tests whose subject is size run at the full size: the smoke tests, whose
+init sweep covers every row, ``random_mix``, the throughput and latency tests,
+and the tests that pick rows in the upper macro tiles (contexts above 511 or
+flows above 2,047). The other directed tests run at the layout size, which has
+the same fields, pipeline and RAM wrapper with fewer tiles, and a run there
+takes a quarter of the CPU time. The SVA twins of the proofs
+(``dv/sva``) are built into the runs marked ``sva``: ``random_mix``, and the
+tests that drive what a twin checks (queues and credits, answer bound,
+forwarding, deadline order and rate bounds).
 
 The environment samples every port at the rising edge and drives at the
-falling edge. ``cs_tb_inject`` is bound into each copy of the block. It flips
+falling edge. ``cs_tb_inject`` is bound into the block. It flips
 stored bits through the names in the context memory's "Error injection"
 section, in macro tiles only, at a falling edge, in a row with no write-back
 pending and away from the scrub pointer. Its parts are these:
