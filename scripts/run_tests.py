@@ -122,7 +122,7 @@ def main():
     parser.add_argument("--logs", required=True)
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=float, default=900, help="seconds for each run")
-    parser.add_argument("--sizes-from", help="suite that gives the size and SVA build of a test")
+    parser.add_argument("--sizes-from", help="suite that gives the size and SVA build of an --entry")
     parser.add_argument("--size", choices=SIZES)
     parser.add_argument("--sva", choices=("0", "1"))
     # A coverage build of the top-level bench takes over 15 minutes on two busy cores
@@ -130,6 +130,10 @@ def main():
     args = parser.parse_args()
 
     entries, errors = parse(args.entry, "command line")
+    if args.sizes_from:
+        listed, _ = parse(Path(args.sizes_from).read_text().splitlines(), args.sizes_from)
+        sva = None if args.sva is None else args.sva == "1"
+        entries = [complete(entry, listed, args.size, sva) for entry in entries]
     if args.suite:
         if Path(args.suite).is_file():
             found, bad = parse(Path(args.suite).read_text().splitlines(), args.suite)
@@ -137,10 +141,6 @@ def main():
             errors += bad
         else:
             errors.append(f"{args.suite}: no such suite")
-    if args.sizes_from:
-        listed, _ = parse(Path(args.sizes_from).read_text().splitlines(), args.sizes_from)
-        sva = None if args.sva is None else args.sva == "1"
-        entries = [complete(entry, listed, args.size, sva) for entry in entries]
     for error in errors:
         print(f"FAIL  {error}", flush=True)
 
