@@ -152,9 +152,9 @@ endclass
 class cs_test_stale_tag_idle extends cs_test_stale_tag;
 
   localparam int unsigned CTX = 510;
-  localparam int unsigned IDLE = 6100;
-  localparam int unsigned BUSY = 6101;
-  localparam int unsigned LATE = 6102;
+  localparam int unsigned IDLE = 2000;
+  localparam int unsigned BUSY = 2001;
+  localparam int unsigned LATE = 2002;
   localparam int unsigned TURNS = 70_000;
   localparam logic [T_W-1:0] SPACING_NS = 64'd3_800_000_000;
 
