@@ -434,7 +434,9 @@ in the requirements.
      - A FIXED rate of 2^37 B/s and one send every 3.8 s under an idle cap of
        2^32 - 1 ns, so 70,000 sends of one flow put V 0.507 * 2^64 past an
        idle flow's F, which then sends at t, and back-to-back packets still
-       queue. V crossing 2^64 is covered by the unit test of cs_pacer.
+       queue. V crossing 2^64 is covered by the unit test of cs_pacer. Runs at
+       the layout size, on flows 2,000 to 2,002, because its 600,000 cycles
+       cost several times more at the full size.
      - Finding 22
      - Written
    * - ``stale_tag_cfg``
