@@ -279,13 +279,14 @@ check-tools:
 # the environment. Each run writes its own data file, named like its log, and
 # a run that stops on an error writes none. Known issues and the X-start
 # repeats of a seed are left out of the suite, since they add nothing here.
-# Each size in COVERAGE_SIZES is one top-level build, without the SVA twins,
-# and the suite's runs at other sizes are left out.
+# Each size in COVERAGE_SIZES is one top-level build, without the SVA twins.
+# A Verilator build of the small size costs as much as one of the full size, so
+# the layout-size entries run at the full size instead of in a third build.
 
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_MIN ?= 90
 COVERAGE_KINDS ?= top unit
-COVERAGE_SIZES ?= full layout small
+COVERAGE_SIZES ?= full small
 
 ifeq ($(COVERAGE),1)
 TB_DIR := $(COVERAGE_DIR)/verilator/$(TB_NAME)

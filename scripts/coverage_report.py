@@ -211,9 +211,10 @@ def suite_runs(suite, kinds, sizes):
 
     A known issue fails by definition, so its run would add nothing. Verilator
     has two states only, so an entry that starts from X repeats the entry of
-    the same seed when the suite also has that one. Top-level entries run at
-    the sizes chosen only, since each size is a build of its own, and without
-    the SVA twins, which the simulator runs.
+    the same seed when the suite also has that one. Top-level entries run
+    without the SVA twins, which the simulator runs, and at the sizes chosen
+    only, since each size is a build of its own. A layout-size entry runs at
+    the full size when only that is chosen, because its test passes at both.
     """
     if not Path(suite).is_file():
         raise Failure(f"missing suite {suite}")
@@ -237,14 +238,19 @@ def suite_runs(suite, kinds, sizes):
             continue
         if known:
             notes.append(f"{text}: a listed known issue, not run")
-        elif start_x and (kind, name, seed) in plain:
+            continue
+        if start_x and (kind, name, seed) in plain:
             notes.append(f"{text}: the same run as without x in Verilator, not repeated")
-        elif kind == "top" and size not in sizes:
+            continue
+        if kind == "top" and size == "layout" and size not in sizes and "full" in sizes:
+            notes.append(f"{text}: run at the full size")
+            size = "full"
+        if kind == "top" and size not in sizes:
             notes.append(f"{text}: {size} size, not built here")
-        else:
-            line = " ".join(field for field in (kind, name, seed, size if kind == "top" else None,
-                                                 "x" if start_x else None) if field)
-            runs.append((line, f"{kind}_{name}_{seed}{'_x' if start_x else ''}.dat"))
+            continue
+        line = " ".join(field for field in (kind, name, seed, size if kind == "top" else None,
+                                             "x" if start_x else None) if field)
+        runs.append((line, f"{kind}_{name}_{seed}{'_x' if start_x else ''}.dat"))
     return runs, notes
 
 
