@@ -40,9 +40,14 @@ covers the row, or says that none does yet.
      - Compressed time on one egress port: a fold one cycle after another
        fold reads the estimate before the first update.
      - Medium
-     - The estimate's filter and the window state are one-cycle home-stage
-       steps with forwarding.
-     - Unit test of cs_egress (back-to-back folds on one port). No top-level test in compressed time yet.
+     - The estimate's filter is a one-cycle home-stage step with forwarding.
+       The window needs none, because cs_evq holds an egress_obs one cycle
+       behind one of the same port, so the window written at the end of
+       stage 1 is in its registers when the next observation of that port
+       reads it at stage 0.
+     - Unit test of cs_egress (folds on one port two cycles apart, two ports
+       in turns) and ``egress_fold`` (top level, one port in compressed
+       time).
    * - 4
      - The model took the issue order and the first-hop mark from inside the
        design, and a send_req with an egress_obs to its port in one cycle had
