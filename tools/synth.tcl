@@ -2,7 +2,8 @@
 
 set top ""
 set file_list ""
-set sdc_file ""
+set sdc_files {}
+set parameters {}
 set out_dir ""
 set reset_port ""
 set threads 1
@@ -25,7 +26,8 @@ foreach {option value} $argv {
   switch -- $option {
     -top { set top $value }
     -f { set file_list $value }
-    -sdc { set sdc_file $value }
+    -sdc { lappend sdc_files $value }
+    -parameter { lappend parameters $value }
     -out { set out_dir $value }
     -reset { set reset_port $value }
     -threads { set threads $value }
@@ -35,7 +37,7 @@ foreach {option value} $argv {
     default { fail "unknown option $option" }
   }
 }
-foreach {name value} [list -top $top -f $file_list -sdc $sdc_file -out $out_dir -reset $reset_port] {
+foreach {name value} [list -top $top -f $file_list -sdc $sdc_files -out $out_dir -reset $reset_port] {
   if {$value eq ""} {
     fail "$name is missing"
   }
@@ -43,7 +45,7 @@ foreach {name value} [list -top $top -f $file_list -sdc $sdc_file -out $out_dir 
 if {[llength $liberty_files] == 0} {
   fail "no -lib given"
 }
-foreach input [concat [list $file_list $sdc_file] $liberty_files] {
+foreach input [concat [list $file_list] $sdc_files $liberty_files] {
   if {![file isfile $input]} {
     fail "missing input $input"
   }
@@ -91,7 +93,8 @@ if {[llength $sources] == 0} {
   fail "no sources in $file_list"
 }
 file mkdir $out_dir
-foreach old [glob -nocomplain $out_dir/summary.txt $out_dir/path.*.rpt $out_dir/internal.*.rpt] {
+foreach old [glob -nocomplain $out_dir/summary.txt $out_dir/ports.txt $out_dir/path.*.rpt \
+    $out_dir/internal.*.rpt] {
   file delete $old
 }
 
@@ -107,10 +110,15 @@ set read_options [list -top $top -ignore_assertions]
 foreach folder $includes {
   lappend read_options -include $folder
 }
+foreach parameter $parameters {
+  lappend read_options -parameter $parameter
+}
 read_rtl {*}$read_options $sources
 set_reset_inputs $reset_port
 set_design_rules -same_polarity
-read_sdc $sdc_file
+foreach sdc_file $sdc_files {
+  read_sdc $sdc_file
+}
 
 # Buffer trees on nets with 16 or more register and macro data loads, so the
 # netlist as written carries the drive that layout would add; without it the
@@ -270,3 +278,28 @@ foreach line [concat $paths $internal_paths] {
   puts $summary $line
 }
 close $summary
+
+# Worst slack from the data inputs and to the outputs, for the port budgets
+proc port_slack {direction ports out_dir} {
+  set report $out_dir/ports_$direction.rpt
+  if {[llength $ports] == 0} {
+    return none
+  }
+  if {$direction eq "in"} {
+    report_checks -from $ports -path_count 1 -format end > $report
+  } else {
+    report_checks -to $ports -path_count 1 -format end > $report
+  }
+  foreach line [split [read_text $report] "\n"] {
+    if {[regexp {^Endpoint (\S+), slack (\S+), from (\S+)$} $line -> end_pin slack start_pin]} {
+      return "[format %.1f $slack] [register_name $start_pin] [register_name $end_pin]"
+    }
+  }
+  return none
+}
+
+set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports $reset_port]]
+set ports [open $out_dir/ports.txt w]
+puts $ports "input [port_slack in $data_inputs $out_dir]"
+puts $ports "output [port_slack out [all_outputs] $out_dir]"
+close $ports

@@ -29,9 +29,11 @@ synth_run = gatesyn tools/synth.tcl -top $(1) -f $(2) -sdc $(3) -out $(4) -reset
 # Layout at CS_CFG_LAYOUT
 #
 # Synthesis of the layout netlist, with the stages that guide the equivalence
-# checker: $(call synth_layout,TOP,FILELIST,SDC,DIR,STAGES), log in DIR/synth.log
-synth_layout = gatesyn tools/synth.tcl -top $(1) -f $(2) -sdc $(3) -out $(4) -stages $(5) \
-  -reset rst_ni -threads $(JOBS) $(foreach pattern,$(SYNTH_DONT_USE),-dont_use '$(pattern)') \
+# checker: $(call synth_layout,TOP,FILELIST,SDCS,DIR,STAGES,PARAMETERS,THREADS),
+# log in DIR/synth.log. PARAMETERS are name=value overrides of the top.
+synth_layout = gatesyn tools/synth.tcl -top $(1) -f $(2) $(addprefix -sdc ,$(3)) -out $(4) -stages $(5) \
+  $(addprefix -parameter ,$(6)) -reset rst_ni -threads $(7) \
+  $(foreach pattern,$(SYNTH_DONT_USE),-dont_use '$(pattern)') \
   $(addprefix -lib ,$(SYNTH_LIBS)) > $(4)/synth.log 2>&1 \
   || { tail -n 20 $(4)/synth.log; exit 1; }
 
@@ -41,8 +43,8 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(
 
 # Equivalence of the routed netlist with the RTL. The checker refuses inputs in
 # its own folder, so they sit one folder below it:
-# $(call eq_reference,TOP,FILELIST,DIR) writes DIR/in/ref.v and ref.v.boxes
-eq_reference = gatesyn ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) \
+# $(call eq_reference,TOP,FILELIST,DIR,PARAMETERS) writes DIR/in/ref.v and ref.v.boxes
+eq_reference = gatesyn ref --top $(1) $(addprefix -G ,$(4)) $(addprefix --lib ,$(SYNTH_LIBS)) \
   --findings $(3)/in/ref.findings -o $(3)/in/ref.v -f $(2) > $(3)/ref.log 2>&1 \
   || { cat $(3)/ref.log; exit 1; }
 
