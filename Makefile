@@ -88,7 +88,8 @@ help:
 	@echo "  mutants run every active row of dv/mutants/mutants.tsv against its test"
 	@echo "  formal  every proof of formal/ at the formal size, or PROP=name for one"
 	@echo "  coverage  line and branch coverage and cover points of the suite in Verilator"
-	@echo "  pnr     layout of $(PNR_TOP) at the layout size, its equivalence and gate-level checks"
+	@echo "  pnr     layout of each of PNR_UNITS at the layout size, or PNR_UNIT=name for one,"
+	@echo "          with equivalence, and gate-level runs of $(PNR_TOP)"
 	@echo "Variables:"
 	@echo "  SIM=$(SIM)  the team simulator (default) or verilator"
 	@echo "  INIT=random  the design starts from random state; INIT=x starts it from X"
@@ -139,59 +140,112 @@ synth-units:
 	done
 	$(SYNTH_SUMMARY) $(foreach unit,$(SYNTH_UNITS),$(BUILD)/synth/$(unit)/summary.txt)
 
-# Layout of cs_top_layout (CS_CFG_LAYOUT, 512 aggregates and 2,048 flows) under
-# the stock OpenROAD-flow-scripts ASAP7 platform, see pnr/README.rst. Each
-# step leaves its logs under build/pnr, and pnr_report.py reads them all.
+# Layout at CS_CFG_LAYOUT (512 aggregates and 2,048 flows) under the stock
+# OpenROAD-flow-scripts ASAP7 platform, one unit at a time, see pnr/README.rst.
+# PNR_UNIT picks one unit, and without it every unit runs, smallest first,
+# followed by the gate-level runs of the synthesized cs_top_layout. Each step
+# leaves its logs under build/pnr, and pnr_report.py reads them all.
+PNR_UNITS := cs_csr cs_egress cs_evq cs_rxest cs_pacer cs_ctxmem cs_rate
+PNR_UNIT ?=
+PNR_CORES ?= 4
 PNR_TOP := cs_top_layout
+PNR_PARAMETERS := CFG=cs_pkg::CS_CFG_LAYOUT
 PNR_DIR := $(abspath $(BUILD))/pnr
 PNR_CONFIG := $(abspath pnr/config.mk)
-PNR_NETLIST := $(PNR_DIR)/synth/$(PNR_TOP).v
-PNR_STAGES := $(PNR_DIR)/synth/stages
-PNR_RESULTS := $(PNR_DIR)/results/asap7/$(PNR_TOP)/base
-PNR_FLOW_ARGS = DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_DIR) FLOW_HOME=$(FLOW_HOME)
+PNR_SDC := pnr/cs_unit.sdc pnr/cs_unit_synth.sdc
+PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_UNIT)
+PNR_STAGES = $(PNR_UNIT_DIR)/synth/stages
+PNR_RESULTS = $(PNR_UNIT_DIR)/results/asap7/$(PNR_UNIT)/base
+PNR_FLOW_ARGS = DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_UNIT_DIR) FLOW_HOME=$(FLOW_HOME) \
+  PNR_UNIT=$(PNR_UNIT) NUM_CORES=$(PNR_CORES)
 # The flow's synthesis step would copy the netlist again and redo every stage
 PNR_KEEP_SYNTH = -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
-PNR_EQ_DIR := $(PNR_DIR)/eq
+PNR_EQ_DIR = $(PNR_UNIT_DIR)/eq
+PNR_TOP_DIR := $(PNR_DIR)/$(PNR_TOP)
+PNR_NETLIST := $(PNR_TOP_DIR)/synth/$(PNR_TOP).v
 PNR_GATE_DIR := $(PNR_DIR)/gate
 PNR_GATE_TEST ?= smoke_send
 PNR_GATE_FILES = rtl/cs_pkg.sv $(PNR_NETLIST) $(SIM_MODELS)
+PNR_REPORT = $(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR)
 
-.PHONY: pnr pnr-synth pnr-flow pnr-timing pnr-eq pnr-gate-test pnr-reset-x
+.PHONY: pnr pnr-unit pnr-synth pnr-flow pnr-timing pnr-eq pnr-top-synth pnr-gate-test pnr-reset-x
 
-# The checks after the flow all run, so the report shows every figure
+pnr-check-flow = test -n "$(FLOW_HOME)" || { echo "layout needs FLOW_HOME, the OpenROAD-flow-scripts folder" >&2; exit 1; }
+pnr-check-unit = test -n "$(filter $(PNR_UNIT),$(PNR_UNITS))" -a -n "$(PNR_UNIT)" \
+  || { echo "PNR_UNIT must be one of: $(PNR_UNITS)" >&2; exit 1; }
+
+# Every step runs even after a failed one, so the report shows every figure
+ifneq ($(PNR_UNIT),)
 pnr:
-	$(MAKE) --no-print-directory pnr-flow
 	status=0
-	for step in pnr-timing pnr-eq pnr-gate-test pnr-reset-x; do
+	$(MAKE) --no-print-directory pnr-unit || status=1
+	$(PNR_REPORT) --units $(PNR_UNIT) | tee $(PNR_UNIT_DIR)/report.txt || status=1
+	exit $$status
+else
+pnr:
+	$(pnr-check-flow)
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)
+	status=0
+	for unit in $(PNR_UNITS); do
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1
+	done
+	$(MAKE) --no-print-directory pnr-top-synth || status=1
+	for step in pnr-gate-test pnr-reset-x; do
 	  $(MAKE) --no-print-directory $$step || status=1
 	done
-	$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) --top $(PNR_TOP) | tee $(PNR_DIR)/report.txt || status=1
+	$(PNR_REPORT) --units '$(PNR_UNITS)' --gate | tee $(PNR_DIR)/report.txt || status=1
+	exit $$status
+endif
+
+# One unit from synthesis to its routed netlist's equivalence, timed
+pnr-unit:
+	$(pnr-check-unit)
+	rm -rf $(PNR_UNIT_DIR)
+	mkdir -p $(PNR_UNIT_DIR)
+	start=$$(date +%s)
+	status=0
+	$(MAKE) --no-print-directory pnr-flow || status=1
+	for step in pnr-timing pnr-eq; do
+	  $(MAKE) --no-print-directory $$step || status=1
+	done
+	echo "elapsed_s $$(( $$(date +%s) - start ))" > $(PNR_UNIT_DIR)/elapsed.txt
 	exit $$status
 
 pnr-synth:
-	test -n "$(FLOW_HOME)" || { echo "layout needs FLOW_HOME, the OpenROAD-flow-scripts folder" >&2; exit 1; }
-	mkdir -p $(PNR_DIR)/synth
-	$(call synth_layout,$(PNR_TOP),$(RTL_F),$(SYNTH_SDC),$(PNR_DIR)/synth,$(PNR_STAGES))
-	$(SYNTH_SUMMARY) $(PNR_DIR)/synth/summary.txt
+	$(pnr-check-flow)
+	$(pnr-check-unit)
+	mkdir -p $(PNR_UNIT_DIR)/synth
+	$(call synth_layout,$(PNR_UNIT),$(RTL_F),$(PNR_SDC),$(PNR_UNIT_DIR)/synth,$(PNR_STAGES),$(PNR_PARAMETERS),$(PNR_CORES))
+	$(SYNTH_SUMMARY) $(PNR_UNIT_DIR)/synth/summary.txt
 
 pnr-flow: pnr-synth
-	rm -rf $(PNR_DIR)/results $(PNR_DIR)/logs $(PNR_DIR)/reports $(PNR_DIR)/objects
+	rm -rf $(PNR_UNIT_DIR)/results $(PNR_UNIT_DIR)/logs $(PNR_UNIT_DIR)/reports $(PNR_UNIT_DIR)/objects
 	$(call pnr_flow,$(PNR_FLOW_ARGS) synth)
 	$(call pnr_flow,$(PNR_FLOW_ARGS) $(PNR_KEEP_SYNTH) finish)
 
-# Setup and hold at each corner of the routed design
+# Setup and hold at each corner of the routed unit
 pnr-timing:
+	$(pnr-check-unit)
 	$(call pnr_flow,$(PNR_FLOW_ARGS) $(PNR_KEEP_SYNTH) RUN_SCRIPT=$(abspath pnr/corner_timing.tcl) \
 	  RUN_LOG_NAME_STEM=7_corner_timing run) > /dev/null
 
 pnr-eq:
+	$(pnr-check-unit)
 	rm -rf $(PNR_EQ_DIR)
 	mkdir -p $(PNR_EQ_DIR)/in
 	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/net.v
 	cp -r $(PNR_STAGES) $(PNR_EQ_DIR)/in/stages
-	$(call eq_reference,$(PNR_TOP),$(RTL_F),$(PNR_EQ_DIR))
-	$(call eq_job,$(PNR_TOP),$(PNR_EQ_DIR))
+	$(call eq_reference,$(PNR_UNIT),$(RTL_F),$(PNR_EQ_DIR),$(PNR_PARAMETERS))
+	$(call eq_job,$(PNR_UNIT),$(PNR_EQ_DIR))
 	$(call eq_run,$(PNR_EQ_DIR))
+
+# The whole block at the layout size, for the gate-level runs
+pnr-top-synth:
+	$(pnr-check-flow)
+	mkdir -p $(PNR_TOP_DIR)/synth
+	$(call synth_layout,$(PNR_TOP),$(RTL_F),$(SYNTH_SDC),$(PNR_TOP_DIR)/synth,$(PNR_TOP_DIR)/synth/stages,,$(PNR_CORES))
+	$(SYNTH_SUMMARY) $(PNR_TOP_DIR)/synth/summary.txt
 
 # One top-level test on the synthesized netlist, from X
 pnr-gate-test:

@@ -1,19 +1,26 @@
-# OpenROAD-flow-scripts settings for cs_top_layout on ASAP7
+# OpenROAD-flow-scripts settings for one unit of the engine on ASAP7, named by
+# PNR_UNIT (cs_evq, cs_ctxmem, cs_rate, cs_pacer, cs_rxest, cs_egress, cs_csr)
 
-export DESIGN_NAME = cs_top_layout
-export DESIGN_NICKNAME = cs_top_layout
+ifeq ($(PNR_UNIT),)
+$(error PNR_UNIT names the unit to lay out)
+endif
+
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
 export PLATFORM = asap7
 
-# The gate netlist comes from our own synthesis, so the flow's synthesis step
-# only copies it. WORK_HOME is the layout's build folder.
+# The gate netlist comes from our own synthesis at the layout size, so the
+# flow's synthesis step only copies it. WORK_HOME is the unit's build folder.
 PNR_CONFIG_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
-export SYNTH_NETLIST_FILES = $(WORK_HOME)/synth/cs_top_layout.v
+export SYNTH_NETLIST_FILES = $(WORK_HOME)/synth/$(PNR_UNIT).v
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
-export SDC_FILE = $(PNR_CONFIG_DIR)cs_top_layout.sdc
+export SDC_FILE = $(PNR_CONFIG_DIR)cs_unit.sdc
 
-# Context RAM macros
+# Context RAM macros, in cs_ctxmem alone
+ifeq ($(PNR_UNIT),cs_ctxmem)
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+endif
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
@@ -25,7 +32,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
@@ -33,4 +40,4 @@ export PLACE_DENSITY = 0.60
 # Repair every failing endpoint after the clock tree and routing
 export TNS_END_PERCENT = 100
 
-export NUM_CORES = 4
+export NUM_CORES ?= 4
