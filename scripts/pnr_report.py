@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Table of the layout's figures from the flow's reports and the checks' logs."""
+"""Table of the units' layout figures from the flow's reports and the checks' logs."""
 
 import argparse
 import json
@@ -8,6 +8,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+GATE_TOP = "cs_top_layout"
 
 
 class Missing(Exception):
@@ -20,6 +21,13 @@ def read_text(path):
     return path.read_text(errors="replace")
 
 
+def read_metrics(path):
+    try:
+        return json.loads(read_text(path))
+    except json.JSONDecodeError as error:
+        raise Missing(f"{path} is not JSON: {error}") from error
+
+
 def metric(metrics, path, key):
     if key not in metrics:
         raise Missing(f"no {key} in {path}")
@@ -27,13 +35,6 @@ def metric(metrics, path, key):
     if not isinstance(value, (int, float)):
         raise Missing(f"{key} in {path} is not a number: {value!r}")
     return value
-
-
-def read_metrics(path):
-    try:
-        return json.loads(read_text(path))
-    except json.JSONDecodeError as error:
-        raise Missing(f"{path} is not JSON: {error}") from error
 
 
 def corner_timing(path):
@@ -46,7 +47,10 @@ def corner_timing(path):
             r"corner (\S+) setup_worst_ps (\S+) setup_total_ps (\S+) "
             r"hold_worst_ps (\S+) hold_total_ps (\S+)", line)
         if match:
-            figures[match[1]] = [float(value) for value in match.groups()[1:]]
+            figures[match[1]] = {
+                "setup": float(match[2]),
+                "hold": float(match[4]),
+            }
             continue
         match = re.fullmatch(r"nets_routed (\d+) nets_unrouted (\d+)", line)
         if match:
@@ -68,6 +72,60 @@ def exit_code(path):
     return int(text)
 
 
+def equivalence(folder):
+    code = exit_code(folder / "eq.rc")
+    result = read_text(folder / "eq.result").strip()
+    if not result.startswith("equivalence: "):
+        raise Missing(f"unexpected line in {folder / 'eq.result'}: {result}")
+    return code == 0
+
+
+def elapsed_minutes(path):
+    match = re.fullmatch(r"elapsed_s (\d+)", read_text(path).strip())
+    if not match:
+        raise Missing(f"unexpected text in {path}")
+    return int(match[1]) / 60
+
+
+def unit_row(base, unit):
+    folder = base / unit
+    logs = folder / "logs/asap7" / unit / "base"
+    reports = folder / "reports/asap7" / unit / "base"
+    finish_path = logs / "6_report.json"
+    route_path = logs / "5_2_route.json"
+    finish = read_metrics(finish_path)
+    route = read_metrics(route_path)
+    timing, (_, unrouted) = corner_timing(reports / "corner_timing.rpt")
+    return {
+        "unit": unit,
+        "cells": metric(finish, finish_path, "finish__design__instance__count__stdcell"),
+        "macros": metric(finish, finish_path, "finish__design__instance__count__macros"),
+        "area": metric(finish, finish_path, "finish__design__instance__area"),
+        "utilization": metric(finish, finish_path, "finish__design__instance__utilization"),
+        "timing": timing,
+        "drc": metric(route, route_path, "detailedroute__route__drc_errors"),
+        "unrouted": unrouted,
+        "equivalent": equivalence(folder / "eq"),
+        "minutes": elapsed_minutes(folder / "elapsed.txt"),
+    }
+
+
+def row_misses(row):
+    misses = []
+    if row["unrouted"]:
+        misses.append(f"{row['unrouted']} unrouted nets")
+    if row["drc"]:
+        misses.append(f"{row['drc']} router DRC violations")
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            slack = row["timing"][corner][check]
+            if slack < 0:
+                misses.append(f"{check} slack {slack:.1f} ps at {corner}")
+    if not row["equivalent"]:
+        misses.append("equivalence not proved")
+    return misses
+
+
 def testbench_verdict(log):
     text = read_text(log)
     code = exit_code(log.with_name(log.name + ".rc"))
@@ -77,83 +135,54 @@ def testbench_verdict(log):
     return code == 0 and passed
 
 
-def equivalence(folder):
-    code = exit_code(folder / "eq.rc")
-    result = read_text(folder / "eq.result").strip()
-    if not result.startswith("equivalence: "):
-        raise Missing(f"unexpected line in {folder / 'eq.result'}: {result}")
-    return code == 0, result.removeprefix("equivalence: ")
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", type=Path, required=True, help="the layout's build folder")
-    parser.add_argument("--top", required=True)
+    parser.add_argument("--units", required=True, help="unit names, separated by spaces")
+    parser.add_argument("--gate", action="store_true",
+                        help=f"also the gate-level runs of {GATE_TOP}")
     arguments = parser.parse_args()
-    base = arguments.dir
-    logs = base / "logs/asap7" / arguments.top / "base"
-    reports = base / "reports/asap7" / arguments.top / "base"
 
     try:
-        finish = read_metrics(logs / "6_report.json")
-        route = read_metrics(logs / "5_2_route.json")
-        cells = metric(finish, logs / "6_report.json", "finish__design__instance__count__stdcell")
-        macros = metric(finish, logs / "6_report.json", "finish__design__instance__count__macros")
-        area = metric(finish, logs / "6_report.json", "finish__design__instance__area")
-        utilization = metric(finish, logs / "6_report.json", "finish__design__instance__utilization")
-        drc = metric(route, logs / "5_2_route.json", "detailedroute__route__drc_errors")
-        timing, (routed, unrouted) = corner_timing(reports / "corner_timing.rpt")
-        eq_passed, eq_text = equivalence(base / "eq")
-        gate_passed = testbench_verdict(base / "gate/test.log")
-        reset_passed = testbench_verdict(base / "gate/reset_x.log")
+        rows = [unit_row(arguments.dir, unit) for unit in arguments.units.split()]
+        if arguments.gate:
+            gate_passed = testbench_verdict(arguments.dir / "gate/test.log")
+            reset_passed = testbench_verdict(arguments.dir / "gate/reset_x.log")
     except Missing as error:
         print(f"pnr_report: {error}", file=sys.stderr)
         return 1
 
-    rows = [
-        ("Standard cells", f"{cells:,}"),
-        ("Macros", f"{macros:,}"),
-        ("Area", f"{area:,.0f} um2"),
-        ("Utilization", f"{100 * utilization:.1f} %"),
-        ("Routed nets", f"{routed:,}"),
-        ("Unrouted nets", f"{unrouted}"),
-        ("Router DRC violations", f"{drc}"),
-    ]
-    for corner in CORNERS:
-        setup_worst, setup_total, hold_worst, _ = timing[corner]
-        rows += [
-            (f"{corner} worst setup slack", f"{setup_worst:.1f} ps"),
-            (f"{corner} total negative setup slack", f"{setup_total:.1f} ps"),
-            (f"{corner} worst hold slack", f"{hold_worst:.1f} ps"),
-        ]
-    rows += [
-        ("Routed netlist against RTL", eq_text),
-        ("Top-level test on the netlist", "passed" if gate_passed else "FAILED"),
-        ("Control outputs known from X", "passed" if reset_passed else "FAILED"),
-    ]
+    header = ("Unit", "Cells", "Macros", "Area um2", "Util %", "WC setup ps", "BC hold ps",
+              "DRC", "Unrouted", "Equivalence", "Minutes")
+    table = [header]
+    for row in rows:
+        table.append((
+            row["unit"],
+            f"{row['cells']:,}",
+            f"{row['macros']}",
+            f"{row['area']:,.0f}",
+            f"{100 * row['utilization']:.1f}",
+            f"{row['timing']['WC']['setup']:.1f}",
+            f"{row['timing']['BC']['hold']:.1f}",
+            f"{row['drc']}",
+            f"{row['unrouted']}",
+            "proved" if row["equivalent"] else "NOT PROVED",
+            f"{row['minutes']:.1f}",
+        ))
+    widths = [max(len(line[column]) for line in table) for column in range(len(header))]
+    for line in table:
+        cells = [line[0].ljust(widths[0])]
+        cells += [text.rjust(width) for text, width in zip(line[1:], widths[1:])]
+        print("  ".join(cells))
 
-    misses = []
-    if unrouted:
-        misses.append(f"{unrouted} unrouted nets")
-    if drc:
-        misses.append(f"{drc} router DRC violations")
-    for corner in CORNERS:
-        setup_worst, _, hold_worst, _ = timing[corner]
-        if setup_worst < 0:
-            misses.append(f"setup slack {setup_worst:.1f} ps at {corner}")
-        if hold_worst < 0:
-            misses.append(f"hold slack {hold_worst:.1f} ps at {corner}")
-    if not eq_passed:
-        misses.append("equivalence not proved")
-    if not gate_passed:
-        misses.append("top-level test on the netlist failed")
-    if not reset_passed:
-        misses.append("control outputs unknown after reset")
-
-    width = max(len(name) for name, _ in rows)
-    print(f"Layout of {arguments.top}")
-    for name, value in rows:
-        print(f"  {name:<{width}}  {value}")
+    misses = [f"{row['unit']}: {miss}" for row in rows for miss in row_misses(row)]
+    if arguments.gate:
+        print(f"Top-level test on the {GATE_TOP} netlist: {'passed' if gate_passed else 'FAILED'}")
+        print(f"Control outputs of {GATE_TOP} known from X: {'passed' if reset_passed else 'FAILED'}")
+        if not gate_passed:
+            misses.append("top-level test on the netlist failed")
+        if not reset_passed:
+            misses.append("control outputs unknown after reset")
     if misses:
         print("MISSED: " + ", ".join(misses))
         return 1
