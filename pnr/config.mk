@@ -37,6 +37,19 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
+# The forwarding views give these units 11,000 to 28,000 port bits, more than
+# the die edge holds with pins on every second track of M4 and M5. Pins take
+# every track of two layers each way, and cs_pacer, with the most ports and
+# the least area per port, also gets a larger core.
+ifneq ($(filter $(PNR_UNIT),cs_ctxmem cs_rate cs_pacer cs_rxest),)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+ifeq ($(PNR_UNIT),cs_pacer)
+export CORE_UTILIZATION = 20
+endif
+
 # Repair every failing endpoint after the clock tree and routing
 export TNS_END_PERCENT = 100
 
