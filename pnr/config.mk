@@ -47,7 +47,7 @@ export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 ifeq ($(PNR_UNIT),cs_pacer)
-export CORE_UTILIZATION = 20
+export CORE_UTILIZATION = 13
 endif
 
 # Repair every failing endpoint after the clock tree and routing
