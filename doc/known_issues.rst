@@ -25,28 +25,22 @@ Failing tests and missed targets
   (12.45 packets against q* = 12.03, +3.4 %; the loop model gives -0.2 % and
   the second reading +7.6 %). Measured by ``make test TEST=rtt_fair SEED=3``,
   which also runs ``scripts/loop_check.py``.
-* Timing at 400 MHz is not met on the netlist as written. ``make synth``
-  gives the full-size design a worst slack of -415.3 ps and a total of
-  -53.8 ns at the slow corner on the final RTL, while its layout estimate
-  meets the clock with 63.9 ps to spare. This was the fourth round
-  of RTL work on the clock, from -492 ps at the start. This round read the
-  egress window in the acceptance cycle, moved the rate into bytes per ns in
-  cs_rate and split the pacer's V increment over stages 10 and 11, put the
-  rate step's products and the receive lane's dwell product into carry-save
-  form, and made synthesis build buffer trees on nets with 16 or more data
-  loads. The paths that still miss are the window
-  length and the stale test of the egress window behind the stage-1 decision
-  (-415.3 and -231.6 ps), the six partial products of the pacer's stage 10
-  (-203.0 to -156.9 ps), send_req into the send queue of cs_evq through the
-  first-hop mark compares (-186.6 ps, an input path with 260 endpoints), the
-  fb_in and rx_pkt order counts and the hold masks of cs_evq, the rate step's
-  stage-7 slope sums (-146.5 ps) and the resize of cs_rxest (-118.9 ps).
-  Earlier runs of the same day put the egress window between -20 and
-  -520 ps, see the next entry. The next steps are to
-  encode dt in cs_rate, where it is known from stage 4, so that the select
-  logic leaves the stage-10 partial products, to register the send_req
-  fields before the first-hop mark compares of cs_evq, and to split the
-  stale test of the egress window from the stage-1 decision.
+* Timing at 400 MHz is not met on the netlist as written, by less than the
+  spread between runs. ``make synth`` gives the full-size design a worst
+  slack of -137.8 ps and a total of -8.3 ns at the slow corner, while its
+  layout estimate meets the clock with 44.1 ps to spare (320,563 cells,
+  58,874 flops). The round before this one ended at -415.3 ps and -53.8 ns.
+  This round registered every input channel of cs_evq ahead of its checks,
+  made the egress window's read-modify-write span two cycles behind the
+  E-lane same-port hold, built the pacer's stage-10 products as AND trees
+  with carry-select sums, split the rate step's stage-7 sums into
+  carry-select blocks and cut the resize shift of cs_rxest to one level.
+  The paths that still miss are all under 150 ps: a send forwarding match of
+  cs_ctxmem into stage 5 of cs_rate (-137.8 ps, 166 endpoints), the resize
+  product of cs_rxest (-137.6 ps), the early rate product of cs_rate
+  (-121.6 ps), the pacer's lead normalization and wait product (-118.1 and
+  -112.8 ps), the resize product of ``b_target`` and the elapsed time in
+  cs_rxest (-73.6 ps), and the rate step's stage-8 sums (-64.6 ps).
 * The slack of ``make synth`` moves by up to about 150 ps from one RTL change
   to the next, on paths that the change does not touch. Synthesis trades the
   time that its layout estimate leaves for area, so paths that the estimate
@@ -108,8 +102,9 @@ Limits of the proofs
   not on the summed product rows. The task on the rows was stopped after
   5 minutes of CPU time without a result, because the solver would have to
   prove a 54 by 24 bit multiplier. The full inequality r1 >= r_in / 2 is
-  checked on every control step in simulation, by the twin in every top-level
-  test and by the unit's own assertion.
+  checked on every control step in simulation, by the twin in the suite's
+  runs that carry the SVA twins (``sva`` in ``dv/tests/suite.txt``) and by
+  the unit's own assertion.
 * The forwarding proof takes the control step's results and the V
   increments as free values, so it shows that every home stage reads the
   serial state and applies the unit's own update to it, not that the update
@@ -120,15 +115,8 @@ Limits of the proofs
   18-minute stage4 task of the forwarding proof the longest.
 * The 82-bit ahead test and the retire decision at stage 12 are formed from
   the forwarded row in the same cycle, not from picks registered a stage
-  early. In ``make synth`` of the final RTL the worst path into stage 13 of
-  the pacer (``op13_q``, from the stage-12 pick of V) misses by 14.2 ps, far
-  behind the misses of the previous entries.
-* Where the row visited by a CTX_OPEN comes from is stated three ways
-  (context memory, event queues and the read-monitor item below), and the
-  owner of the visit pointer, its reset and the index logged for an ERR_DBE
-  of the visit follow from it. The documents have not been made one, and no
-  test places a double-bit error in the visited row while the open is in
-  flight.
+  early. ``make synth-units SYNTH_UNITS=cs_pacer`` puts the pacer's stage 13
+  at -39.2 ps, and no stage-13 path is among the worst ten of ``make synth``.
 * The pacer follows section 4 of "Congestion avoidance" as written: V advances
   with wall-clock time at the aggregate's rate, so every backlogged flow of an
   aggregate is paced at the whole rate r, and n busy flows send at n r. A
@@ -166,17 +154,15 @@ Limits of the proofs
 * The forwarding proof leaves the epoch out of the compared fields, because
   its harness does not model the engine-wide stamp counter. The top-level
   scoreboard checks the epoch of every sender row written back.
-* The wider finish tags and the stamp logic cost timing margin in cs_pacer.
-  ``make synth-units SYNTH_UNITS=cs_pacer`` gives a slack of -0.3 ps on the
-  stage-13 path from V to the flow row (+10.3 ps before) and +60.6 ps at
-  stage 12 (+26.9 ps before), with 43,404 cells against 42,502. Repeated runs
-  of unchanged logic moved single paths by up to 100 ps, so these figures
-  are rough. cs_rate showed no change beyond that spread (84,591 cells
-  against 84,291).
-* The read monitor of the memory-error tests does not see the flow row that
-  a CTX_OPEN visits, because cs_ctxmem picks it after issue. A flip placed in
-  that row while an open is in flight would be counted wrongly. The current
-  tests place no flip there.
+* The units miss their own synthesis on input paths, because
+  ``make synth-units`` gives every input 500 ps of input delay while most of
+  them are driven by registers of another unit in the full design.
+  ``make synth-units SYNTH_UNITS="cs_rate cs_pacer"`` gives cs_rate -140.0 ps
+  and cs_pacer -175.8 ps, both on such inputs (the stage-4 record of cs_rate,
+  V and F from the forwarding views of cs_pacer), and between registers
+  -39.2 ps at the pacer's stage 13 and -20.8 ps at its stage-15 wait product.
+  ``make synth-units SYNTH_UNITS=cs_evq`` gives -15.3 ps, from the rx_pkt and
+  send_req arrival registers into the R and S hold logic.
 * ``deadline_ns`` is in whole ns, so a wait below about 2 us can only meet the
   2^-12 relative target within the 0.5 ns of rounding that the interface
   allows.
