@@ -10,6 +10,7 @@ BUILD := build
 RTL_F := rtl/cs.f
 SIM_F := rtl/cs_sim.f
 TB_F := dv/tb/tb.f
+SVA_F := dv/sva/sva.f
 SUITE := dv/tests/suite.txt
 LINT_TOPS ?= cs_top cs_top_layout cs_top_formal
 ELAB_TOPS ?= $(LINT_TOPS)
@@ -51,9 +52,15 @@ TB_TOP := tb_$(UNIT)
 TB_FILES := -f dv/unit/$(UNIT)/$(UNIT).f
 TB_PLUSARGS := +SEED=$(SEED)
 else
-TB_NAME := top
+# One size of the block a build (full, layout or small), and the SVA twins of
+# the proofs where SVA=1. Left empty, the runner takes both from the suite line
+# of the test.
+SIZE_DEFINE_full :=
+SIZE_DEFINE_layout := +define+CS_TB_SIZE_LAYOUT
+SIZE_DEFINE_small := +define+CS_TB_SIZE_SMALL
+TB_NAME := top_$(SIZE)$(if $(filter 1,$(SVA)),_sva)
 TB_TOP := tb_top
-TB_FILES := -f $(SIM_F) -f $(TB_F)
+TB_FILES := $(SIZE_DEFINE_$(SIZE)) -f $(SIM_F) -f $(TB_F) $(if $(filter 1,$(SVA)),-f $(SVA_F))
 TB_PLUSARGS := +TEST=$(TEST) +SEED=$(SEED)
 endif
 TB_DIR := $(BUILD)/$(SIM)/$(TB_NAME)
@@ -71,8 +78,16 @@ ifeq ($(filter random x,$(INIT)),)
 $(error INIT must be random or x)
 endif
 
+ifneq ($(filter-out full layout small,$(SIZE)),)
+$(error SIZE must be full, layout or small)
+endif
+ifneq ($(filter-out 0 1,$(SVA)),)
+$(error SVA must be 0 or 1)
+endif
+
 RUNNER := $(PYTHON) scripts/run_tests.py --sim $(SIM) --init $(INIT) --jobs $(JOBS) \
-  --timeout $(TIMEOUT) --logs $(BUILD)/tests/$(SIM) --plusargs '$(PLUSARGS)'
+  --timeout $(TIMEOUT) --logs $(BUILD)/tests/$(SIM) --plusargs '$(PLUSARGS)' \
+  --sizes-from $(SUITE) $(if $(SIZE),--size $(SIZE)) $(if $(SVA),--sva $(SVA))
 
 .PHONY: help lint test elab synth synth-units mutants formal coverage sim-build sim-run check-tools
 
@@ -88,13 +103,17 @@ help:
 	@echo "  mutants run every active row of dv/mutants/mutants.tsv against its test"
 	@echo "  formal  every proof of formal/ at the formal size, or PROP=name (or name:task) for one"
 	@echo "  coverage  line and branch coverage and cover points of the suite in Verilator"
-	@echo "  pnr     layout of $(PNR_TOP) at the layout size, its equivalence and gate-level checks"
+	@echo "  pnr     layout of each of PNR_UNITS at the layout size, or PNR_UNIT=name for one,"
+	@echo "          with equivalence, and gate-level runs of $(PNR_TOP)"
 	@echo "Variables:"
 	@echo "  SIM=$(SIM)  the team simulator (default) or verilator"
 	@echo "  INIT=random  the design starts from random state; INIT=x starts it from X"
 	@echo "  PLUSARGS='+name=value'  more plusargs for every run"
+	@echo "  SIZE=full|layout|small  size of the block in a TEST= run (default: as the suite lists the test)"
+	@echo "  SVA=0|1  build the SVA twins of the proofs into a TEST= run (default: as the suite)"
 	@echo "  TIMEOUT=$(TIMEOUT)  seconds for each run (a build may take an hour)"
-	@echo "Suite lines are 'top NAME SEED' or 'unit NAME SEED', then 'x' to start from X, then 'known' for a listed known issue."
+	@echo "Suite lines are 'top NAME SEED [SIZE] [sva]' or 'unit NAME SEED', then 'x' to start from X,"
+	@echo "then 'known' for a listed known issue."
 	@echo "Tools and their versions are listed in tools/README.rst."
 
 lint:
@@ -139,59 +158,112 @@ synth-units:
 	done
 	$(SYNTH_SUMMARY) $(foreach unit,$(SYNTH_UNITS),$(BUILD)/synth/$(unit)/summary.txt)
 
-# Layout of cs_top_layout (CS_CFG_LAYOUT, 512 aggregates and 2,048 flows) under
-# the stock OpenROAD-flow-scripts ASAP7 platform, see pnr/README.rst. Each
-# step leaves its logs under build/pnr, and pnr_report.py reads them all.
+# Layout at CS_CFG_LAYOUT (512 aggregates and 2,048 flows) under the stock
+# OpenROAD-flow-scripts ASAP7 platform, one unit at a time, see pnr/README.rst.
+# PNR_UNIT picks one unit, and without it every unit runs, smallest first,
+# followed by the gate-level runs of the synthesized cs_top_layout. Each step
+# leaves its logs under build/pnr, and pnr_report.py reads them all.
+PNR_UNITS := cs_csr cs_egress cs_evq cs_rxest cs_pacer cs_ctxmem cs_rate
+PNR_UNIT ?=
+PNR_CORES ?= 4
 PNR_TOP := cs_top_layout
+PNR_PARAMETERS := CFG=cs_pkg::CS_CFG_LAYOUT
 PNR_DIR := $(abspath $(BUILD))/pnr
 PNR_CONFIG := $(abspath pnr/config.mk)
-PNR_NETLIST := $(PNR_DIR)/synth/$(PNR_TOP).v
-PNR_STAGES := $(PNR_DIR)/synth/stages
-PNR_RESULTS := $(PNR_DIR)/results/asap7/$(PNR_TOP)/base
-PNR_FLOW_ARGS = DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_DIR) FLOW_HOME=$(FLOW_HOME)
+PNR_SDC := pnr/cs_unit.sdc pnr/cs_unit_synth.sdc
+PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_UNIT)
+PNR_STAGES = $(PNR_UNIT_DIR)/synth/stages
+PNR_RESULTS = $(PNR_UNIT_DIR)/results/asap7/$(PNR_UNIT)/base
+PNR_FLOW_ARGS = DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_UNIT_DIR) FLOW_HOME=$(FLOW_HOME) \
+  PNR_UNIT=$(PNR_UNIT) NUM_CORES=$(PNR_CORES)
 # The flow's synthesis step would copy the netlist again and redo every stage
 PNR_KEEP_SYNTH = -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
-PNR_EQ_DIR := $(PNR_DIR)/eq
+PNR_EQ_DIR = $(PNR_UNIT_DIR)/eq
+PNR_TOP_DIR := $(PNR_DIR)/$(PNR_TOP)
+PNR_NETLIST := $(PNR_TOP_DIR)/synth/$(PNR_TOP).v
 PNR_GATE_DIR := $(PNR_DIR)/gate
 PNR_GATE_TEST ?= smoke_send
 PNR_GATE_FILES = rtl/cs_pkg.sv $(PNR_NETLIST) $(SIM_MODELS)
+PNR_REPORT = $(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR)
 
-.PHONY: pnr pnr-synth pnr-flow pnr-timing pnr-eq pnr-gate-test pnr-reset-x
+.PHONY: pnr pnr-unit pnr-synth pnr-flow pnr-timing pnr-eq pnr-top-synth pnr-gate-test pnr-reset-x
 
-# The checks after the flow all run, so the report shows every figure
+pnr-check-flow = test -n "$(FLOW_HOME)" || { echo "layout needs FLOW_HOME, the OpenROAD-flow-scripts folder" >&2; exit 1; }
+pnr-check-unit = test -n "$(filter $(PNR_UNIT),$(PNR_UNITS))" -a -n "$(PNR_UNIT)" \
+  || { echo "PNR_UNIT must be one of: $(PNR_UNITS)" >&2; exit 1; }
+
+# Every step runs even after a failed one, so the report shows every figure
+ifneq ($(PNR_UNIT),)
 pnr:
-	$(MAKE) --no-print-directory pnr-flow
 	status=0
-	for step in pnr-timing pnr-eq pnr-gate-test pnr-reset-x; do
+	$(MAKE) --no-print-directory pnr-unit || status=1
+	$(PNR_REPORT) --units $(PNR_UNIT) | tee $(PNR_UNIT_DIR)/report.txt || status=1
+	exit $$status
+else
+pnr:
+	$(pnr-check-flow)
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)
+	status=0
+	for unit in $(PNR_UNITS); do
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1
+	done
+	$(MAKE) --no-print-directory pnr-top-synth || status=1
+	for step in pnr-gate-test pnr-reset-x; do
 	  $(MAKE) --no-print-directory $$step || status=1
 	done
-	$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) --top $(PNR_TOP) | tee $(PNR_DIR)/report.txt || status=1
+	$(PNR_REPORT) --units '$(PNR_UNITS)' --gate | tee $(PNR_DIR)/report.txt || status=1
+	exit $$status
+endif
+
+# One unit from synthesis to its routed netlist's equivalence, timed
+pnr-unit:
+	$(pnr-check-unit)
+	rm -rf $(PNR_UNIT_DIR)
+	mkdir -p $(PNR_UNIT_DIR)
+	start=$$(date +%s)
+	status=0
+	$(MAKE) --no-print-directory pnr-flow || status=1
+	for step in pnr-timing pnr-eq; do
+	  $(MAKE) --no-print-directory $$step || status=1
+	done
+	echo "elapsed_s $$(( $$(date +%s) - start ))" > $(PNR_UNIT_DIR)/elapsed.txt
 	exit $$status
 
 pnr-synth:
-	test -n "$(FLOW_HOME)" || { echo "layout needs FLOW_HOME, the OpenROAD-flow-scripts folder" >&2; exit 1; }
-	mkdir -p $(PNR_DIR)/synth
-	$(call synth_layout,$(PNR_TOP),$(RTL_F),$(SYNTH_SDC),$(PNR_DIR)/synth,$(PNR_STAGES))
-	$(SYNTH_SUMMARY) $(PNR_DIR)/synth/summary.txt
+	$(pnr-check-flow)
+	$(pnr-check-unit)
+	mkdir -p $(PNR_UNIT_DIR)/synth
+	$(call synth_layout,$(PNR_UNIT),$(RTL_F),$(PNR_SDC),$(PNR_UNIT_DIR)/synth,$(PNR_STAGES),$(PNR_PARAMETERS),$(PNR_CORES))
+	$(SYNTH_SUMMARY) $(PNR_UNIT_DIR)/synth/summary.txt
 
 pnr-flow: pnr-synth
-	rm -rf $(PNR_DIR)/results $(PNR_DIR)/logs $(PNR_DIR)/reports $(PNR_DIR)/objects
+	rm -rf $(PNR_UNIT_DIR)/results $(PNR_UNIT_DIR)/logs $(PNR_UNIT_DIR)/reports $(PNR_UNIT_DIR)/objects
 	$(call pnr_flow,$(PNR_FLOW_ARGS) synth)
 	$(call pnr_flow,$(PNR_FLOW_ARGS) $(PNR_KEEP_SYNTH) finish)
 
-# Setup and hold at each corner of the routed design
+# Setup and hold at each corner of the routed unit
 pnr-timing:
+	$(pnr-check-unit)
 	$(call pnr_flow,$(PNR_FLOW_ARGS) $(PNR_KEEP_SYNTH) RUN_SCRIPT=$(abspath pnr/corner_timing.tcl) \
 	  RUN_LOG_NAME_STEM=7_corner_timing run) > /dev/null
 
 pnr-eq:
+	$(pnr-check-unit)
 	rm -rf $(PNR_EQ_DIR)
 	mkdir -p $(PNR_EQ_DIR)/in
 	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/net.v
 	cp -r $(PNR_STAGES) $(PNR_EQ_DIR)/in/stages
-	$(call eq_reference,$(PNR_TOP),$(RTL_F),$(PNR_EQ_DIR))
-	$(call eq_job,$(PNR_TOP),$(PNR_EQ_DIR))
+	$(call eq_reference,$(PNR_UNIT),$(RTL_F),$(PNR_EQ_DIR),$(PNR_PARAMETERS))
+	$(call eq_job,$(PNR_UNIT),$(PNR_EQ_DIR))
 	$(call eq_run,$(PNR_EQ_DIR))
+
+# The whole block at the layout size, for the gate-level runs
+pnr-top-synth:
+	$(pnr-check-flow)
+	mkdir -p $(PNR_TOP_DIR)/synth
+	$(call synth_layout,$(PNR_TOP),$(RTL_F),$(SYNTH_SDC),$(PNR_TOP_DIR)/synth,$(PNR_TOP_DIR)/synth/stages,,$(PNR_CORES))
+	$(SYNTH_SUMMARY) $(PNR_TOP_DIR)/synth/summary.txt
 
 # One top-level test on the synthesized netlist, from X
 pnr-gate-test:
@@ -289,10 +361,14 @@ check-tools:
 # the environment. Each run writes its own data file, named like its log, and
 # a run that stops on an error writes none. Known issues and the X-start
 # repeats of a seed are left out of the suite, since they add nothing here.
+# Each size in COVERAGE_SIZES is one top-level build, without the SVA twins.
+# A Verilator build of the small size costs as much as one of the full size, so
+# the layout-size entries run at the full size instead of in a third build.
 
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_MIN ?= 90
 COVERAGE_KINDS ?= top unit
+COVERAGE_SIZES ?= full small
 
 ifeq ($(COVERAGE),1)
 TB_DIR := $(COVERAGE_DIR)/verilator/$(TB_NAME)
@@ -309,7 +385,7 @@ coverage:
 	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/annotated
 	mkdir -p $(COVERAGE_DIR)/data
 	$(PYTHON) scripts/coverage_report.py --suite $(SUITE) --kinds '$(COVERAGE_KINDS)' \
-	  --write-suite $(COVERAGE_DIR)/suite.txt
+	  --sizes '$(COVERAGE_SIZES)' --write-suite $(COVERAGE_DIR)/suite.txt
 	status=0
 	COVERAGE=1 $(PYTHON) scripts/run_tests.py --sim verilator --jobs $(JOBS) --timeout $(TIMEOUT) \
 	  --logs $(COVERAGE_DIR)/logs --plusargs '$(PLUSARGS)' --suite $(COVERAGE_DIR)/suite.txt || status=$$?
@@ -320,7 +396,7 @@ coverage:
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat >/dev/null
 	$(PYTHON) scripts/coverage_report.py --data $(COVERAGE_DIR)/merged.dat --runs $(COVERAGE_DIR)/data \
-	  --suite $(SUITE) --kinds '$(COVERAGE_KINDS)' --rtl $(RTL_F) --exclusions dv/coverage/exclusions.txt \
+	  --suite $(SUITE) --kinds '$(COVERAGE_KINDS)' --sizes '$(COVERAGE_SIZES)' --rtl $(RTL_F) --exclusions dv/coverage/exclusions.txt \
 	  --cover-points dv/coverage/cover_points.sv --min $(COVERAGE_MIN) | tee $(COVERAGE_DIR)/report.txt
 	if [ $$status -ne 0 ]; then
 	  echo "coverage: the suite failed in Verilator, see $(COVERAGE_DIR)/logs" >&2

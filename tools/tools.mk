@@ -5,14 +5,19 @@ SIM ?= poppy
 
 # Simulator
 POPPY_CACHE := $(BUILD)/poppy/cache
-POPPY_FLAGS := --timescale 1ns/1ps --threads 1 --cache $(POPPY_CACHE)
+# Poppy compiles each run anew, on as many threads as it finds by default, and
+# those builds took about three times the CPU of one thread for the same run.
+# One build thread a run keeps JOBS runs on JOBS cores.
+POPPY_FLAGS := --timescale 1ns/1ps --threads 1 --build-threads 1 --cache $(POPPY_CACHE)
 
 # The design runs in two states from values drawn from the run's seed.
 # This hides X, so suite entries marked x run in four states from X.
 poppy_init_random = --two-state=random $(addprefix --two-state-module ,$(DESIGN_MODULES))
 poppy_init_x =
 
-# $(call sim_build_poppy,FILES,TOP,DIR): each run compiles for itself
+# $(call sim_build_poppy,FILES,TOP,DIR): each run compiles for itself. Its batch
+# mode shares one compile between runs, but not under --two-state, which every
+# run from random state needs.
 sim_build_poppy = mkdir -p $(POPPY_CACHE)
 
 # $(call sim_run_poppy,FILES,TOP,DIR,SEED,PLUSARGS)
@@ -29,9 +34,11 @@ synth_run = gatesyn tools/synth.tcl -top $(1) -f $(2) -sdc $(3) -out $(4) -reset
 # Layout at CS_CFG_LAYOUT
 #
 # Synthesis of the layout netlist, with the stages that guide the equivalence
-# checker: $(call synth_layout,TOP,FILELIST,SDC,DIR,STAGES), log in DIR/synth.log
-synth_layout = gatesyn tools/synth.tcl -top $(1) -f $(2) -sdc $(3) -out $(4) -stages $(5) \
-  -reset rst_ni -threads $(JOBS) $(foreach pattern,$(SYNTH_DONT_USE),-dont_use '$(pattern)') \
+# checker: $(call synth_layout,TOP,FILELIST,SDCS,DIR,STAGES,PARAMETERS,THREADS),
+# log in DIR/synth.log. PARAMETERS are name=value overrides of the top.
+synth_layout = gatesyn tools/synth.tcl -top $(1) -f $(2) $(addprefix -sdc ,$(3)) -out $(4) -stages $(5) \
+  $(addprefix -parameter ,$(6)) -reset rst_ni -threads $(7) \
+  $(foreach pattern,$(SYNTH_DONT_USE),-dont_use '$(pattern)') \
   $(addprefix -lib ,$(SYNTH_LIBS)) > $(4)/synth.log 2>&1 \
   || { tail -n 20 $(4)/synth.log; exit 1; }
 
@@ -41,8 +48,8 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(
 
 # Equivalence of the routed netlist with the RTL. The checker refuses inputs in
 # its own folder, so they sit one folder below it:
-# $(call eq_reference,TOP,FILELIST,DIR) writes DIR/in/ref.v and ref.v.boxes
-eq_reference = gatesyn ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) \
+# $(call eq_reference,TOP,FILELIST,DIR,PARAMETERS) writes DIR/in/ref.v and ref.v.boxes
+eq_reference = gatesyn ref --top $(1) $(addprefix -G ,$(4)) $(addprefix --lib ,$(SYNTH_LIBS)) \
   --findings $(3)/in/ref.findings -o $(3)/in/ref.v -f $(2) > $(3)/ref.log 2>&1 \
   || { cat $(3)/ref.log; exit 1; }
 
