@@ -1,4 +1,4 @@
-// E-lane issue rule: same-port spacing, response cycles, HOLD_E, marks of held observations
+// The E-lane issue rule and the marks of held observations, seen at the ports
 class cs_test_review_e_lane extends cs_test;
 
   localparam logic [11:0] REG_HOLD_E = 12'h0B0;
