@@ -559,6 +559,14 @@ in the requirements.
        top of the time range.
      - Finding 32
      - Written, fails (listed in the known issues)
+   * - ``review_time_top``
+     - Four MBECN aggregates and receiver contexts seeded at 1 s, then
+       events 2^63 - 1, 2^63, 2^63 + 1 and 1.5 * 2^63 ns later with
+       feedback behind them and a second send and rx_pkt of each. The
+       step decision and the idle test of stage 4, each the sign of one sum,
+       must read these elapsed times as positive.
+     - Stage-4 sums of the re-timed rate unit
+     - Written
    * - ``rtt_fair``
      - The closed loop of two aggregates at 1 ms and 20 ms RTT through a 10 Mbit/s bottleneck
        for 30 simulated seconds, described below, against the floating-point loop model.

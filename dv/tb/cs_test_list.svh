@@ -9,6 +9,7 @@
 `include "cs_test_review_accept.svh"
 `include "cs_test_review_rx_shift.svh"
 `include "cs_test_review_deadline_top.svh"
+`include "cs_test_review_time_top.svh"
 
 function automatic cs_test cs_test_create(string name);
   cs_test_smoke_send smoke_send;
@@ -64,6 +65,7 @@ function automatic cs_test cs_test_create(string name);
   cs_test_review_accept review_accept;
   cs_test_review_rx_shift review_rx_shift;
   cs_test_review_deadline_top review_deadline_top;
+  cs_test_review_time_top review_time_top;
   cs_test_egress_same_port egress_same_port;
   cs_test_egress_alternate egress_alternate;
   cs_test_egress_fold egress_fold;
@@ -291,6 +293,10 @@ function automatic cs_test cs_test_create(string name);
     "review_deadline_top": begin
       review_deadline_top = new;
       return review_deadline_top;
+    end
+    "review_time_top": begin
+      review_time_top = new;
+      return review_time_top;
     end
     default: return null;
   endcase
