@@ -318,10 +318,10 @@ covers the row, or says that none does yet.
      - Document gap
      - The window is now read at the issued port in stage 0, where the
        spacing leaves the write of the observation before it in the
-       registers. The latency sentence of the specification and of the
-       egress lane chapter is still open and must say, as the interface
-       does, that the answer comes ``E_LATENCY`` cycles after acceptance plus
-       every cycle the observation waits.
+       registers. The specification and the egress lane chapter now say, as
+       the interface does, that the answer comes ``E_LATENCY`` cycles after
+       acceptance only for an observation that issues in the next cycle, and
+       later by every cycle it waits, held or not.
      - ``review_e_lane`` (response cycles and estimator results),
        ``egress_same_port``.
    * - 32
@@ -333,7 +333,8 @@ covers the row, or says that none does yet.
        nothing of the top of the range, so a testbench written from the
        interface fails the block.
      - Document gap
-     - Open. The interface must state that deadline_ns saturates at
-       2^64 - 1 and that the wait bound holds only below it, and the
-       testbench's wait check must skip a saturated deadline.
-     - ``review_deadline_top`` (fails on the wait check, listed as known).
+     - The interface states that deadline_ns saturates at 2^64 - 1 and that
+       the wait bound holds only below it, and the scoreboard's wait check
+       skips a saturated deadline, which the bit-exact compare with the
+       model still checks.
+     - ``review_deadline_top``.

@@ -4,8 +4,10 @@ Egress lane (cs_egress)
 cs_egress is the whole E lane. For every egress_obs it forms the port's
 mark, folds the observation into the port's busy-period capacity estimator
 ("Congestion avoidance", sections 1 and 2), and answers with an egress_rsp
-exactly ``E_LATENCY`` - 1 = 9 cycles after issue, which is ``E_LATENCY`` = 10
-cycles after cs_evq accepted it when cs_evq did not hold it. It takes one
+exactly ``E_LATENCY`` - 1 = 9 cycles after issue. That is ``E_LATENCY`` = 10
+cycles after cs_evq accepted it only when it issued in the cycle after its
+acceptance. An observation that waits behind a held one is answered later
+although it is not held itself (:doc:`event_queues`, "E lane"). It takes one
 observation per cycle with no stall, as long as no port comes in two
 consecutive cycles.
 

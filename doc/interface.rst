@@ -127,7 +127,9 @@ flow's last deadline.
 
 ``deadline_ns`` is a whole number of ns. The wait ``deadline_ns - t_ns`` of a
 paced send is within ``2^-12 * w + 0.5`` ns of the exact wait ``w = (s - V) /
-r'``, where the 0.5 ns is the rounding to whole ns.
+r'``, where the 0.5 ns is the rounding to whole ns. A deadline that would
+pass 2^64 - 1 ns is answered as 2^64 - 1, and the accuracy bound does not
+apply to it.
 
 Channels and credits
 --------------------

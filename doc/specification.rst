@@ -195,8 +195,9 @@ stages 4 to ``R_WB``. :doc:`receive_lane` gives its stage table.
 
 The E lane is wholly inside cs_egress, and its state is in flops. Every
 egress_obs is answered exactly ``E_LATENCY`` - 1 cycles after its issue,
-which is ``E_LATENCY`` cycles after its acceptance when cs_evq does not hold
-it. Each per-port state has a home stage and is read one stage ahead:
+which is ``E_LATENCY`` cycles after its acceptance when it issues in the
+cycle after acceptance. One that waits behind a held observation is answered
+later even though it is not held itself. Each per-port state has a home stage and is read one stage ahead:
 
 =====  ===================================================================
 Stage  Work

@@ -558,7 +558,7 @@ in the requirements.
        t_ns = 2^64 - 501 and 2^64 - 1, so the second deadline falls past the
        top of the time range.
      - Finding 32
-     - Written, fails (listed in the known issues)
+     - Passes
    * - ``review_time_top``
      - Four MBECN aggregates and receiver contexts seeded at 1 s, then
        events 2^63 - 1, 2^63, 2^63 + 1 and 1.5 * 2^63 ns later with

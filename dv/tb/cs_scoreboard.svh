@@ -262,7 +262,9 @@ class cs_scoreboard;
     exp.cycle = cycle;
     exp.t_ns = req.t_ns;
     exp.wait_exact = model.last_wait_exact_ns;
-    exp.check_wait = rsp.status == ST_OK && mode != MODE_NOP && rsp.deadline_ns > last_deadline;
+    // A saturated deadline (2^64 - 1) carries no wait to check
+    exp.check_wait = rsp.status == ST_OK && mode != MODE_NOP && rsp.deadline_ns > last_deadline
+        && rsp.deadline_ns != '1;
     send_exp.push_back(exp);
     if (rsp.status == ST_OK) n_send_ok++;
     if (rsp.first_hop_mark != 0) n_marked_send++;
