@@ -23,14 +23,31 @@ set unit_output_delay_min -50
 set block_output_delay_max 500
 set block_output_delay_min 0
 
-# A few unit outputs depend on inputs of the same unit in the same cycle
-# (cs_evq gates its issue with init_done and the quiesce request, cs_pacer
-# merges the forwarded sender row into its write-back). Such a connection
-# spans three units' budgets: 500 ps in the unit that drives the input,
-# 1,000 ps through the unit, and 1,000 ps in the receiver, whose matching
-# inputs therefore arrive at 1,500 ps.
-set through_output_delay_max 1000
-set late_input_delay_max 1500
+# Connections that leave the sender more than 500 ps (see pnr/README.rst).
+# cs_evq picks its issue records in the cycle they leave it, from the arrival
+# register or a queue head, and gates them with init_done and the quiesce
+# request, and cs_pacer merges the forwarded sender row into its write-back.
+# Each entry gives the sender's output delay and the receiver's matching
+# input delay, which always add up to the period.
+set sender_output_delays [dict create \
+  cs_evq {
+    {1500 {s_valid_o s_issue_o* r_valid_o r_issue_o* hold_s_o hold_r_o hold_e_o
+           cmd_accept_o quiesce_ack_o err_valid_o* err_o*}}
+    {1900 {e_valid_o e_obs_o*}}
+  } \
+  cs_pacer {
+    {1500 {wb_send_row_o*}}
+  }]
+set receiver_input_delays [dict create \
+  cs_ctxmem {
+    {1000 {s_valid_i s_issue_i* r_valid_i r_issue_i* s_wb_send_row_i*}}
+  } \
+  cs_egress {
+    {600 {in_valid_i in_obs_i*}}
+  } \
+  cs_csr {
+    {1000 {cmd_accept_i quiesce_ack_i evq_err_valid_i* evq_err_i* hold_s_i hold_r_i hold_e_i}}
+  }]
 
 set port_driver BUFx2_ASAP7_75t_R
 set port_load 4.0
@@ -49,13 +66,6 @@ if {![dict exists $block_output_names $unit]} {
   error "cs_unit.sdc: no port budgets for $unit"
 }
 
-# Outputs with a path from an input of their unit, and the inputs they reach
-set through_output_names [dict create \
-  cs_evq {s_issue_o* r_issue_o*} \
-  cs_pacer {wb_send_row_o*}]
-set late_input_names [dict create \
-  cs_ctxmem {s_issue_i* r_issue_i* s_wb_send_row_i*}]
-
 create_clock -name clk -period $clock_period [get_ports $clock_port]
 
 # Inputs, the reset included
@@ -63,9 +73,12 @@ set inputs [delete_from_list [all_inputs] [get_ports $clock_port]]
 set_input_delay -max $input_delay_max -clock clk $inputs
 set_input_delay -min $input_delay_min -clock clk $inputs
 set_driving_cell -lib_cell $port_driver -pin Y $inputs
-if {[dict exists $late_input_names $unit]} {
-  foreach name [dict get $late_input_names $unit] {
-    set_input_delay -max $late_input_delay_max -clock clk [get_ports $name]
+if {[dict exists $receiver_input_delays $unit]} {
+  foreach entry [dict get $receiver_input_delays $unit] {
+    lassign $entry delay names
+    foreach name $names {
+      set_input_delay -max $delay -clock clk [get_ports $name]
+    }
   }
 }
 
@@ -83,9 +96,12 @@ if {[llength $unit_outputs] > 0} {
   set_output_delay -max $unit_output_delay_max -clock clk $unit_outputs
   set_output_delay -min $unit_output_delay_min -clock clk $unit_outputs
 }
-if {[dict exists $through_output_names $unit]} {
-  foreach name [dict get $through_output_names $unit] {
-    set_output_delay -max $through_output_delay_max -clock clk [get_ports $name]
+if {[dict exists $sender_output_delays $unit]} {
+  foreach entry [dict get $sender_output_delays $unit] {
+    lassign $entry delay names
+    foreach name $names {
+      set_output_delay -max $delay -clock clk [get_ports $name]
+    }
   }
 }
 set_load $port_load [all_outputs]
