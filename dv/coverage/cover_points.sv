@@ -351,7 +351,10 @@ module cs_cover_egress_window (
     input logic clk_i,
     input logic rst_ni,
     input logic drain_wrap,
-    input logic forward,
+    input logic read_valid,
+    input logic [2:0] read_port,
+    input logic write_valid,
+    input logic [2:0] write_port,
     input logic fold,
     input logic open,
     input logic stale,
@@ -367,8 +370,18 @@ module cs_cover_egress_window (
   drain_wrap_c :
   cover property (drain_wrap);
 
-  fold_forward_c :
-  cover property (forward);
+  // A window read one cycle after its port's write, the closest that the
+  // same-port hold of the event queues allows
+  logic       last_write;
+  logic [2:0] last_write_port;
+
+  always_ff @(posedge clk_i) begin
+    last_write <= write_valid;
+    last_write_port <= write_port;
+  end
+
+  fold_after_write_c :
+  cover property (read_valid && last_write && read_port == last_write_port);
 
   // Fold outcomes
   egress_close_c :
@@ -580,8 +593,11 @@ bind cs_egress cs_cover_egress u_cover (
 bind cs_egress_window cs_cover_egress_window u_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
-    .drain_wrap(valid_i && current.open && obs_i.drained_bytes < current.bytes),
-    .forward   (valid_i && forward),
+    .drain_wrap (valid_i && read_window.open && obs_i.drained_bytes < read_window.bytes),
+    .read_valid (valid_i),
+    .read_port  (obs_i.port),
+    .write_valid(s1_valid_q),
+    .write_port (s1_port_q),
     .fold      (s1_valid_q && fold),
     .open      (s1_window_q.open),
     .stale     (s1_stale_q),

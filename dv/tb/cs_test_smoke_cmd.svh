@@ -71,7 +71,7 @@ class cs_test_smoke_cmd extends cs_test;
                    "P_B_TARGET after a write with no strobe");
 
     // Unmapped addresses
-    check_unmapped(12'h0B0);
+    check_unmapped(12'h0B4);
     check_unmapped(12'h0FC);
     check_unmapped(12'h180);
     check_unmapped(12'h380);
