@@ -26,27 +26,38 @@ set block_output_delay_min 0
 # Connections that leave the sender more than 500 ps (see pnr/README.rst).
 # cs_evq picks its issue records in the cycle they leave it, from the arrival
 # register or a queue head, and gates them with init_done and the quiesce
-# request, and cs_pacer merges the forwarded sender row into its write-back.
+# request. The forwarding views of cs_rate and cs_pacer pass through the row
+# merge of their stage, and cs_pacer merges the view into its write-back.
 # Each entry gives the sender's output delay and the receiver's matching
-# input delay, which always add up to the period.
+# input delay, which add up to the period.
 set sender_output_delays [dict create \
   cs_evq {
-    {1500 {s_valid_o s_issue_o* r_valid_o r_issue_o* hold_s_o hold_r_o hold_e_o
+    {1400 {s_valid_o s_issue_o* r_valid_o r_issue_o* hold_s_o hold_r_o hold_e_o
            cmd_accept_o quiesce_ack_o err_valid_o* err_o*}}
-    {1900 {e_valid_o e_obs_o*}}
+    {1800 {e_valid_o e_obs_o*}}
+  } \
+  cs_rate {
+    {1800 {rate_view_o*}}
   } \
   cs_pacer {
-    {1500 {wb_send_row_o*}}
+    {1800 {pacer_send_view_o*}}
+    {1400 {wb_send_row_o*}}
   }]
 set receiver_input_delays [dict create \
   cs_ctxmem {
-    {1000 {s_valid_i s_issue_i* r_valid_i r_issue_i* s_wb_send_row_i*}}
+    {1100 {s_valid_i s_issue_i* r_valid_i r_issue_i* s_wb_send_row_i*}}
   } \
   cs_egress {
-    {600 {in_valid_i in_obs_i*}}
+    {700 {in_valid_i in_obs_i*}}
   } \
   cs_csr {
-    {1000 {cmd_accept_i quiesce_ack_i evq_err_valid_i* evq_err_i* hold_s_i hold_r_i hold_e_i}}
+    {1100 {cmd_accept_i quiesce_ack_i evq_err_valid_i* evq_err_i* hold_s_i hold_r_i hold_e_i}}
+  } \
+  cs_rate {
+    {700 {send_view_i*}}
+  } \
+  cs_pacer {
+    {700 {send_view_i*}}
   }]
 
 set port_driver BUFx2_ASAP7_75t_R
