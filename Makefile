@@ -89,7 +89,7 @@ RUNNER := $(PYTHON) scripts/run_tests.py --sim $(SIM) --init $(INIT) --jobs $(JO
   --timeout $(TIMEOUT) --logs $(BUILD)/tests/$(SIM) --plusargs '$(PLUSARGS)' \
   --sizes-from $(SUITE) $(if $(SIZE),--size $(SIZE)) $(if $(SVA),--sva $(SVA))
 
-.PHONY: help lint test elab synth synth-units mutants formal coverage sim-build sim-run check-tools
+.PHONY: help lint test elab synth synth-units mutants mutants-equiv formal coverage sim-build sim-run check-tools
 
 help:
 	@echo "Targets:"
@@ -101,6 +101,7 @@ help:
 	@echo "  synth   synthesis of SYNTH_TOP ($(SYNTH_TOP)) at full size and the slow corner, 400 MHz"
 	@echo "  synth-units  the same for each of SYNTH_UNITS alone, and a table of all"
 	@echo "  mutants run every active row of dv/mutants/mutants.tsv against its test"
+	@echo "  mutants-equiv  prove the rows marked equivalent equal to the RTL (eqy)"
 	@echo "  formal  every proof of formal/ at the formal size, or PROP=name (or name:task) for one"
 	@echo "  coverage  line and branch coverage and cover points of the suite in Verilator"
 	@echo "  pnr     layout of each of PNR_UNITS at the layout size, or PNR_UNIT=name for one,"
@@ -279,6 +280,11 @@ pnr-reset-x:
 # test on a copy of the tree under build/mutants; every active row must be killed.
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --timeout $(TIMEOUT)
+
+# Rows marked equivalent, each proved equal to the RTL with eqy and its job
+# file in dv/mutants/equiv. Outside CI, because a proof takes many minutes.
+mutants-equiv:
+	$(PYTHON) scripts/mutants.py equiv --jobs $(JOBS)
 
 # Formal proofs at the formal size (8 aggregates, 16 flows), see formal/README.rst.
 # Every task of a proof is a job of its own. Up to JOBS jobs run side by side,

@@ -338,7 +338,7 @@ def run(args):
     # Every mutant starts from one snapshot, and each test must pass there first
     base = WORK / "base"
     copy_tree(ROOT, base)
-    active = [row for row in rows if row["status"] in ("active", "waived")]
+    active = [row for row in rows if row["status"] in ("active", "waived", "equivalent")]
     tests = sorted({row["test"] for row in active})
     with ThreadPoolExecutor(args.jobs) as pool:
         baseline = dict(zip(tests, pool.map(lambda test: slang_errors(base, test), tests)))
@@ -362,19 +362,66 @@ def run(args):
             print(f"SKIP  {label}  ({row['status']})")
             continue
         outcome, detail = results[row["id"]]
-        if outcome == "killed" or row["status"] == "waived" and outcome == "survived":
+        excused = row["status"] in ("waived", "equivalent")
+        if outcome == "killed" or excused and outcome == "survived":
             passed += 1
             word = "PASS"
         else:
             failed += 1
             word = "FAIL"
-        if row["status"] == "waived":
-            detail = f"waived: {row['note']}"
+        if excused:
+            detail = f"{row['status']}: {row['note']}"
         print(f"{word}  {label}  {outcome}" + (f" ({detail})" if detail else ""))
-        if outcome == "survived" and row["status"] != "waived":
+        if outcome == "survived" and not excused:
             print(f"      {row['old']}\n   -> {row['new']}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not passed else 0
+
+
+def mutate(row, tree):
+    """Write the row's file with the fault applied under tree; False if its line is gone."""
+    source = (ROOT / row["file"]).read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(source) or source[number - 1].strip() != row["old"]:
+        return False
+    source[number - 1] = source[number - 1].replace(row["old"], row["new"], 1)
+    target = tree / row["file"]
+    target.parent.mkdir(parents=True, exist_ok=True)
+    target.write_text("".join(source))
+    return True
+
+
+def equiv(args):
+    """Prove each row marked equivalent equal to the RTL with eqy and its job file."""
+    rows = [row for row in read_table() if row["status"] == "equivalent"]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    if not rows:
+        sys.exit("no rows marked equivalent")
+    if shutil.which("eqy") is None:
+        sys.exit("missing tool: eqy")
+    passed = failed = 0
+    for row in rows:
+        job = ROOT / "dv/mutants/equiv" / f"{row['id']}.eqy"
+        tree = WORK / f"{row['id']}-equiv"
+        shutil.rmtree(tree, ignore_errors=True)
+        if not job.is_file():
+            outcome = f"no job file {job.relative_to(ROOT)}"
+        elif not mutate(row, tree):
+            outcome = "line gone"
+        else:
+            # The job reads the mutated file from build/mutants/ID-equiv, relative to the root
+            with open(tree / "eqy.log", "w") as out:
+                code = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", str(tree / "eqy"),
+                                       str(job)], cwd=ROOT,
+                                      stdout=out, stderr=subprocess.STDOUT).returncode
+            outcome = "proved" if code == 0 else f"not proved (exit {code})"
+        ok = outcome == "proved"
+        passed += ok
+        failed += not ok
+        print(f"{'PASS' if ok else 'FAIL'}  {row['id']}  {row['file']}:{row['line']}  {outcome}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 def main():
@@ -389,7 +436,12 @@ def main():
     running.add_argument("--ids", nargs="*")
     running.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     running.add_argument("--timeout", type=int, default=300)
+    proving = commands.add_parser("equiv")
+    proving.add_argument("--ids", nargs="*")
+    proving.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
+    if args.command == "equiv":
+        return equiv(args)
     if args.command == "draw":
         draw(args)
         return 0
