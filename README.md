@@ -68,15 +68,22 @@ make pnr                       # layout at 512 aggregates and 2,048 flows
 ```
 
 `.ci/run` installs what it needs and runs lint, test, coverage, elab, mutants
-and formal. `make synth` and `make pnr` stay outside it. The tools that run
-each step and their versions are listed in `tools/README.rst`.
+and formal, in that order, and ends with a table of each step's wall and CPU
+time. Top-level tests build the block at the size their suite line names
+(full, layout or small), and only the runs marked `sva` carry the SVA twins
+of the proofs. {{CI}} `make synth`, `make pnr` and `make mutants-equiv` stay
+outside it. The tools that run each step and their versions are listed in
+`tools/README.rst`.
 
 ## Sizes
 
 `cs_cfg_t` in `rtl/cs_pkg.sv` holds every size. `cs_top` defaults to 4,096
 aggregates and 16,384 flows. The formal proofs run at 8 aggregates and 16
-flows (`cs_top_formal`), and the layout runs at 512 aggregates and 2,048
-flows (`cs_top_layout`) from the same configuration struct.
+flows (`cs_top_formal`), and most directed tests and the layout run at 512
+aggregates and 2,048 flows, all from the same configuration struct. The
+layout runs unit by unit, each unit synthesized as its own top at that size,
+because the whole block is about 250,000 cells at either size and did not
+route as one (`pnr/README.rst`).
 
 ## Status
 
