@@ -64,28 +64,33 @@ Failing tests and missed targets
   step builds and runs the whole suite again in Verilator. Before this change the same steps without coverage and formal
   took 303 s.
 
-Not built yet
--------------
+Layout
+------
 
-* ``make pnr`` has not passed after two attempts at 512 aggregates and 2,048
-  flows (``pnr/README.rst``). Both got through synthesis, placement, the
-  clock tree and global routing with positive slack on estimated wires
-  (setup +112.7 ps and +143.6 ps, the worse of both corners), and both stalled
-  in detailed routing. The first (40 % utilization, placement density 0.6,
-  macro halo 2 um) was stopped in its ninth iteration with 10,603 violations
-  left, down from 44,674. The second (30 %, 0.5 and 10 um) was stopped in its
-  eighth with 13,557 left, down from 47,472. In both nearly all are spacing
-  violations on M4 (13,145 of 14,656 in the second), spread over the whole
-  core, so more room around the macros did not help. The synthesized netlist has
-  247,234 cells and 148 register-file macros, whose pins are on M4. The
-  next attempt should run unit by unit from the same configuration and SDC,
-  or adjust the routing layers, rather than the floorplan. Because no route
-  finished, the corner timing of the routed layout and the equivalence of
-  the routed netlist were not run. The gate-level ``smoke_send`` and the
-  from-X reset check pass on the synthesized netlist.
-* The equivalence checker gave no answer on the whole synthesized
-  ``cs_top_layout`` (247,234 cells) within its 3,600 s budget. A proof of the
-  routed netlist will likely need a longer budget or a check unit by unit.
+* ``make pnr`` does not pass, because ``cs_ctxmem`` does not route. The
+  layout runs unit by unit at 512 aggregates and 2,048 flows
+  (``pnr/README.rst``). Six units (cs_evq, cs_rate, cs_pacer, cs_rxest,
+  cs_egress, cs_csr) route with every net routed, no router DRC violation,
+  no negative setup slack at WC or hold slack at BC, and a proved
+  equivalence, each by ``make pnr PNR_UNIT=UNIT``. ``cs_ctxmem``, the unit
+  with the 148 register-file macros, ended detailed routing with 22,403
+  violations (metal spacing, end-of-line rules and shorts, 16,701 on M4, the
+  macro pin layer, along the macro edges and the supply straps), so it has
+  no timing figures. Its routed netlist was proved equal to its RTL. That
+  was its second attempt (the first stopped at pin placement), and it ran on
+  the constraints before the budgets of the issue records and write-back
+  were moved; its RTL has not changed since. The next attempt should keep the
+  supply straps and the tie cells of the macros' write-mask pins (9,628 of
+  them) away from the M4 pins, for example with a wider macro halo and
+  channels between the macro columns.
+* The port budgets of the units rest on a top level that balances the units'
+  clock trees, which are built apart, and on port delays taken from the
+  ideal clock edge, so inputs get hold buffers for the insertion delay
+  (5,983 in cs_csr in an earlier run). A virtual clock that follows the tree
+  was not tried.
+* The platform's BC Liberty file has XOR2 and XNOR2 arcs that the WC file
+  lacks, and the router skips them with a warning (STA-1122). What the BC
+  timing then uses for those arcs was not checked.
 * The layout size is not much smaller than the full size in logic. It cuts the
   context RAMs from 1,184 macros to 148, but the standard cells only from
   278,229 to 247,234 and the flops not at all, because the datapath and the
