@@ -152,7 +152,6 @@ module fv_evq
   logic           [        DEPTH-1:0][         I_R-1:0]            r_hold_mask;
   logic                                                            e_issued;
   logic           [       PORT_W-1:0]                              e_port;
-  logic           [        DEPTH-1:0][      PORT_W-1:0]            e_queued_port;
 
   fv_evq_dut u_dut (
       .clk_i            (clk_i),
@@ -239,8 +238,7 @@ module fv_evq
       .r_hold_t_o       (r_hold_t),
       .r_hold_mask_o    (r_hold_mask),
       .e_issued_o       (e_issued),
-      .e_port_o         (e_port),
-      .e_queued_port_o  (e_queued_port)
+      .e_port_o         (e_port)
   );
 
   // ---------------------------------------------------------------------------
@@ -1041,16 +1039,9 @@ module fv_evq
           else assert (r_cmd_out_q && cmd_r_q == r_record_q);
       end
 
-      // E lane: the issue of the last cycle, the copy of the queued ports and
-      // the tracked observation
+      // E lane: the issue of the last cycle and the tracked observation
       assert (e_issued == e_issued_q);
       if (e_issued_q) assert (e_port == e_port_q);
-      for (int i = 0; i < DEPTH; i++) begin
-        if (COUNT_W'(i) < queue_count[CH_EGR]) begin
-          assert (e_queued_port[i] ==
-                  egr_storage[queue_slot(queue_read[CH_EGR], COUNT_W'(i))].port);
-        end
-      end
       if (e_tracking_q) begin
         assert (e_ahead_q < egr_out_q);
         if (e_wait_q == WAIT_W'(1)) begin

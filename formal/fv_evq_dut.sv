@@ -118,10 +118,9 @@ module fv_evq_dut
     output logic [  DEPTH-1:0][    T_W-1:0]            r_hold_t_o,
     output logic [  DEPTH-1:0][    I_R-1:0]            r_hold_mask_o,
 
-    // E lane: issue of the last cycle and the copy of the queued ports
+    // E lane: issue of the last cycle
     output logic                          e_issued_o,
-    output logic [PORT_W-1:0]             e_port_o,
-    output logic [ DEPTH-1:0][PORT_W-1:0] e_queued_port_o
+    output logic [PORT_W-1:0]             e_port_o
 );
 
   cs_evq #(
@@ -262,6 +261,5 @@ module fv_evq_dut
   // E lane
   assign e_issued_o      = u_evq.e_issued_q;
   assign e_port_o        = u_evq.e_port_q;
-  assign e_queued_port_o = u_evq.e_queued_port_q;
 
 endmodule
