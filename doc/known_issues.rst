@@ -93,7 +93,7 @@ Layout
   timing then uses for those arcs was not checked.
 * The layout size is not much smaller than the full size in logic. It cuts the
   context RAMs from 1,184 macros to 148, but the standard cells only from
-  278,229 to 247,234 and the flops not at all, because the datapath and the
+  320,563 to 288,662 and the flops not at all, because the datapath and the
   pipeline registers do not depend on the counts.
 * On the netlist the top-level testbench checks the ports alone. The S- and
   R-lane issue order and the row write-backs are observed inside the RTL, and
