@@ -689,11 +689,9 @@ Runs
 
 Every line of ``dv/tests/suite.txt`` passes in the simulator in ``make
 test`` and in Verilator in ``make coverage``, as ``.ci/run`` runs them, except
-``rtt_fair``, which is listed. Earlier, ``random_mix`` passed with
-``+EVENTS=20000`` on 96 further seeds at each size in the simulator and on 32
-seeds at the default size in Verilator, and every directed test passed from X
-(``INIT=x``) on seed 7. These extra runs were not repeated after the re-timing
-of the lanes and the finish-tag change. Measured on the suite:
+``rtt_fair``, which is listed. After the re-timing of the lanes these extra
+runs were made once, outside CI, on the final RTL: {{RUNS}}
+Measured on the suite:
 
 =======================================  ====================================
 Figure                                   Value
@@ -705,6 +703,7 @@ Throughput in compressed time            0.28 send_req and 0.27 rx_pkt per
                                          cycle, held 2,899 (S) and 2,931 (R)
                                          of 4,058 cycles
 Longest wait for an answer               48 cycles (``answer_bound``)
+Longest egress_rsp after its egress_obs  15 cycles (``egress_same_port``)
 Largest relative wait error              4.9e-5 (waits above 1 ms)
 Largest ece error                        0.499 LSB
 Longest PARAM_LOAD under traffic         72 cycles, status polls included
