@@ -293,8 +293,8 @@ mutants-equiv:
 # end in PASS: a failed, undecided, timed-out or crashed task fails the target.
 # PROP takes a proof (PROP=rate_bounds) or one task of it (PROP=rate_bounds:cut).
 FORMAL_PROPS := forwarding forwarding_loop pacer_order queues answer_bound rate_bounds
-FORMAL_ORDER := forwarding:stage4 pacer_order forwarding_loop rate_bounds:clamp \
-  forwarding:pacer queues:evq answer_bound rate_bounds:cut queues:credit_fifo
+FORMAL_ORDER := forwarding:stage4 answer_bound queues:evq forwarding_loop pacer_order \
+  rate_bounds:clamp forwarding:pacer rate_bounds:cut queues:credit_fifo
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 2400
 
