@@ -54,15 +54,17 @@ Failing tests and missed targets
   With timestamps that advance with the clock both lanes take one event per
   cycle. Measured by ``make test TEST=throughput_strict SEED=1``.
 
-* ``.ci/run`` misses its aim of half an hour, and on a 2-core machine it
-  would not fit its limit of 120 minutes. On the 8-core machine, with a
-  synthesis and a proof run of its own beside it, the whole run took 51 minutes
-  with its coverage step failing at the first build (fixed since), and ``make coverage``
-  alone took 30 minutes in a separate clone (JOBS=4). A top-level run took 128 s at
-  the median and up to 560 s (``stale_tag_idle``) in that test step. Every
-  top-level test now also runs the SVA twins of the proofs, and the coverage
-  step builds and runs the whole suite again in Verilator. Before this change the same steps without coverage and formal
-  took 303 s.
+* ``.ci/run`` misses its limit of 60 minutes on two cores. {{CIKNOWN}}
+* Under heavy load on the machine the simulator can stop with "starting
+  anew (... internal fault ...)" and then run into the runner's time-out.
+  ``dbe_recv 1``, ``throughput_strict 1``, ``wait_sweep 1``, ``dbe_poison 2``
+  and ``rtt_fair`` did this once each at a load average near 100 on eight
+  cores and passed (or failed as listed) when rerun.
+* The arrival registers of cs_evq cost about 11,800 cells and 2,300 flops at
+  full size, about half of them the 576 flops of port marks registered at
+  acceptance and the 780 flops of stored hold thresholds. Keeping only the
+  port mark written in the previous cycle would need about 76, but relies on
+  cs_egress updating one mark per cycle at the end of the issue cycle.
 
 Layout
 ------
@@ -115,9 +117,12 @@ Limits of the proofs
   serial state and applies the unit's own update to it, not that the update
   is right (the reference model checks that). RAM errors and the receiver
   row are left out.
-* ``make formal`` was not measured on a free 2-core machine. It needs about
-  49 minutes of CPU time on the final RTL (``formal/README.rst``), the
-  18-minute stage4 task of the forwarding proof the longest.
+* ``make formal`` needs about 58 minutes of CPU time on the final RTL under
+  load (``formal/README.rst``), the 17-minute stage4 task of the forwarding
+  proof the longest, and no engine or solver option we tried was faster at
+  the same depth. Getting it down needs harness work: lemmas on the deadlines
+  in flight in cs_pacer so that pacer_order closes at a shorter length, and
+  stage4 split into smaller field groups with lemmas of their own.
 * The 82-bit ahead test and the retire decision at stage 12 are formed from
   the forwarded row in the same cycle, not from picks registered a stage
   early. ``make synth-units SYNTH_UNITS=cs_pacer`` puts the pacer's stage 13

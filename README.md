@@ -127,9 +127,9 @@ requirements. Misses are listed in `doc/known_issues.rst`.
 | Size at 4,096 aggregates and 16,384 flows | | 320,563 cells, 58,874 flops, 1,184 register-file macros, 374,598 um2 | `make synth` |
 | Layout of the units at 512 aggregates and 2,048 flows, 2.5 ns | every net routed, no DRC, no negative slack at WC and BC, routed netlist proved equal to the RTL | 6 of 7 units pass, worst setup +23.1 ps (cs_pacer, WC); cs_ctxmem 22,403 router DRC violations (missed) | `make pnr PNR_UNIT=UNIT` |
 | Gate-level test and reset from X, synthesized layout netlist | pass | both pass (`smoke_send`, and 0 unknown control outputs over 2,249 cycles from X) | `make pnr-gate-test`, `make pnr-reset-x` |
-| Coverage after the listed exclusions | 90 % of lines and branches, every cover point | {{COV}} | `make coverage` |
-| Mutants | 30 one-line faults, at most two waived | {{MUT}} | `make mutants`, `make mutants-equiv` |
-| Proofs at 8 aggregates and 16 flows | ordering, forwarding, rate bounds, queues, answer bound | {{FORMAL}} | `make formal` |
+| Coverage after the listed exclusions | 90 % of lines and branches, every cover point | 100.0 % of lines (2,539), 99.7 % of branches (930 of 933), 66 of 66 cover points | `make coverage` |
+| Mutants | 30 one-line faults, at most two waived | 27 killed, 1 proved equivalent by eqy (m32), 2 waived with reasons (m17, m33) | `make mutants`, `make mutants-equiv` |
+| Proofs at 8 aggregates and 16 flows | ordering, forwarding, rate bounds, queues, answer bound | all nine tasks of the six proofs proven by k-induction, scope and depth in `formal/README.rst`; the r/2 cut is proven on the cut coefficient only | `make formal` |
 | `.ci/run` on two cores (`taskset -c 0,1`, JOBS=2) | 60 minutes | {{CI2T}} | `.ci/run` |
 
 `make test` runs 84 unit and top-level runs, one of them the closed loop,
