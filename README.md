@@ -74,7 +74,12 @@ make pnr PNR_UNIT=cs_rate      # layout of one unit
 and formal, in that order, and ends with a table of each step's wall and CPU
 time. Top-level tests build the block at the size their suite line names
 (full, layout or small), and only the runs marked `sva` carry the SVA twins
-of the proofs. {{CI}} `make synth`, `make pnr` and `make mutants-equiv` stay
+of the proofs. On two cores (`taskset -c 0,1`, JOBS=2, a fresh clone, an
+empty HOME, six other cores busy) it took 85.6 minutes: lint 1, test 12,
+coverage 46, elab 0, mutants 2 and formal 24 minutes. The two event-queue
+proofs failed there at elaboration, because that clone predates the fix of
+their wrapper, and they add about 15 minutes of CPU time, so the whole run
+takes about 93 minutes on two cores. `make synth`, `make pnr` and `make mutants-equiv` stay
 outside it. The tools that run each step and their versions are listed in
 `tools/README.rst`.
 
@@ -97,7 +102,8 @@ not pass yet, each with its figure below and its entry in
 - the layout (`make pnr`): six of the seven units pass, and `cs_ctxmem`,
   which holds the 148 register-file macros, ends detailed routing with
   router DRC violations on the macro pin layer;
-- `.ci/run` within 60 minutes on two cores: {{CI2}}.
+- `.ci/run` within 60 minutes on two cores: it takes about 93 minutes there,
+  most of it in the Verilator builds of the coverage step and in the proofs.
 
 The closed-loop fairness target (`rtt_fair`) is missed as well, by the law
 as the algorithm document writes it, in the design and in two independent
@@ -130,7 +136,7 @@ requirements. Misses are listed in `doc/known_issues.rst`.
 | Coverage after the listed exclusions | 90 % of lines and branches, every cover point | 100.0 % of lines (2,539), 99.7 % of branches (930 of 933), 66 of 66 cover points | `make coverage` |
 | Mutants | 30 one-line faults, at most two waived | 27 killed, 1 proved equivalent by eqy (m32), 2 waived with reasons (m17, m33) | `make mutants`, `make mutants-equiv` |
 | Proofs at 8 aggregates and 16 flows | ordering, forwarding, rate bounds, queues, answer bound | all nine tasks of the six proofs proven by k-induction, scope and depth in `formal/README.rst`; the r/2 cut is proven on the cut coefficient only | `make formal` |
-| `.ci/run` on two cores (`taskset -c 0,1`, JOBS=2) | 60 minutes | {{CI2T}} | `.ci/run` |
+| `.ci/run` on two cores (`taskset -c 0,1`, JOBS=2) | 60 minutes | 85.6 minutes measured with two proofs failing at elaboration, about 93 with them (missed) | `.ci/run` |
 
 `make test` runs 84 unit and top-level runs, one of them the closed loop,
 which is listed as a known issue.
