@@ -308,13 +308,8 @@ def run_one(row, base, timeout, baseline):
     copy_tree(base, tree)
 
     # Apply the mutant to the copy
-    target = tree / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+    if not mutate(row, tree):
         return "line gone", ""
-    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
-    target.write_text("".join(lines))
 
     if slang_errors(tree, row["test"]) - baseline[row["test"]]:
         return "no build", "the compiler refuses the mutant"
