@@ -90,7 +90,7 @@ aggregates and 16,384 flows. The formal proofs run at 8 aggregates and 16
 flows (`cs_top_formal`), and most directed tests and the layout run at 512
 aggregates and 2,048 flows, all from the same configuration struct. The
 layout runs unit by unit, each unit synthesized as its own top at that size,
-because the whole block is about 250,000 cells at either size and did not
+because the whole block is about 290,000 cells even at that size and did not
 route as one (`pnr/README.rst`).
 
 ## Status
