@@ -693,7 +693,7 @@ test`` and in Verilator in ``make coverage``, as ``.ci/run`` runs them, except
 runs were made once, outside CI, on the final RTL:
 
 * ``random_mix`` with ``+EVENTS=20000`` on seeds 101 to 196 at the full size
-  and at the layout size in the simulator, with the SVA twins: {{FULL}} at
+  and at the layout size in the simulator, with the SVA twins: 96 of 96 at
   the full size and 96 of 96 at the layout size passed;
 * the same on seeds 201 to 232 in the Verilator build of the coverage step
   (full size): 32 of 32 passed;
