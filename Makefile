@@ -6,14 +6,50 @@ SHELL := bash
 .DEFAULT_GOAL := help
 HASH := \#
 
+# BLOCK picks the block that every target works on: the engine (cc, the
+# default) or the buffer manager (bm). Each block builds, tests and lays out
+# without the other, and keeps its build products under its own folder.
+BLOCK ?= cc
+export BLOCK
+ifeq ($(BLOCK),cc)
 BUILD := build
 RTL_F := rtl/cs.f
 SIM_F := rtl/cs_sim.f
 TB_F := dv/tb/tb.f
+TB_TOP_LEVEL := tb_top
 SVA_F := dv/sva/sva.f
 SUITE := dv/tests/suite.txt
+UNIT_DIR := dv/unit
+SIZE_DEFINE_layout := +define+CS_TB_SIZE_LAYOUT
+SIZE_DEFINE_small := +define+CS_TB_SIZE_SMALL
 LINT_TOPS ?= cs_top cs_top_layout cs_top_formal
+SYNTH_TOP ?= cs_top
+SYNTH_SDC := syn/cs_top.sdc
+FORMAL_SRC := formal
+MUTANT_TABLE := dv/mutants/mutants.tsv
+else ifeq ($(BLOCK),bm)
+BUILD := build/bm
+RTL_F := rtl/bm/cs_bm.f
+SIM_F := rtl/bm/cs_bm_sim.f
+TB_F := dv/bm/tb/tb.f
+TB_TOP_LEVEL := tb_bm
+SVA_F := dv/bm/sva/sva.f
+SUITE := dv/bm/tests/suite.txt
+UNIT_DIR := dv/bm/unit
+SIZE_DEFINE_layout := +define+CS_BM_TB_SIZE_LAYOUT
+SIZE_DEFINE_small := +define+CS_BM_TB_SIZE_SMALL
+LINT_TOPS ?= cs_bm_top cs_bm_top_layout cs_bm_top_formal
+SYNTH_TOP ?= cs_bm_top
+SYNTH_SDC := syn/cs_bm_top.sdc
+FORMAL_SRC := formal/bm
+MUTANT_TABLE := dv/bm/mutants/mutants.tsv
+else
+$(error BLOCK must be cc (the engine) or bm (the buffer manager))
+endif
 ELAB_TOPS ?= $(LINT_TOPS)
+
+# Targets that exist for the engine alone so far
+cc-only = test "$(BLOCK)" = cc || { echo "make $@ runs for BLOCK=cc only" >&2; exit 1; }
 
 SEED ?= 1
 INIT ?= random
@@ -30,9 +66,7 @@ SIM_MODELS := $(call flist_files,$(SIM_F))
 DESIGN_MODULES := $(filter-out %_pkg,$(basename $(notdir $(call flist_files,$(RTL_F)) $(SIM_MODELS))))
 
 # Synthesis at the ASAP7 slow corner with the platform's default RVT cells
-SYNTH_TOP ?= cs_top
 SYNTH_UNITS ?= cs_evq cs_ctxmem cs_rate cs_pacer cs_rxest cs_egress cs_csr cs_recip
-SYNTH_SDC := syn/cs_top.sdc
 SYNTH_CORNER := ASAP7 slow corner (SS, 0.63 V, 100 C, RVT)
 ASAP7_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS = $(addprefix $(ASAP7_LIB)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -49,17 +83,15 @@ KIND ?= top
 ifeq ($(KIND),unit)
 TB_NAME := $(UNIT)
 TB_TOP := tb_$(UNIT)
-TB_FILES := -f dv/unit/$(UNIT)/$(UNIT).f
+TB_FILES := -f $(UNIT_DIR)/$(UNIT)/$(UNIT).f
 TB_PLUSARGS := +SEED=$(SEED)
 else
 # One size of the block a build (full, layout or small), and the SVA twins of
 # the proofs where SVA=1. Left empty, the runner takes both from the suite line
 # of the test.
 SIZE_DEFINE_full :=
-SIZE_DEFINE_layout := +define+CS_TB_SIZE_LAYOUT
-SIZE_DEFINE_small := +define+CS_TB_SIZE_SMALL
 TB_NAME := top_$(SIZE)$(if $(filter 1,$(SVA)),_sva)
-TB_TOP := tb_top
+TB_TOP := $(TB_TOP_LEVEL)
 TB_FILES := $(SIZE_DEFINE_$(SIZE)) -f $(SIM_F) -f $(TB_F) $(if $(filter 1,$(SVA)),-f $(SVA_F))
 TB_PLUSARGS := +TEST=$(TEST) +SEED=$(SEED)
 endif
@@ -152,6 +184,7 @@ synth:
 	$(SYNTH_SUMMARY) $(BUILD)/synth/$(SYNTH_TOP)/summary.txt
 
 synth-units:
+	$(cc-only)
 	test -n "$(FLOW_HOME)" || { echo "synthesis needs FLOW_HOME, the OpenROAD-flow-scripts folder" >&2; exit 1; }
 	for unit in $(SYNTH_UNITS); do
 	  mkdir -p $(BUILD)/synth/$$unit
@@ -196,12 +229,14 @@ pnr-check-unit = test -n "$(filter $(PNR_UNIT),$(PNR_UNITS))" -a -n "$(PNR_UNIT)
 # Every step runs even after a failed one, so the report shows every figure
 ifneq ($(PNR_UNIT),)
 pnr:
+	$(cc-only)
 	status=0
 	$(MAKE) --no-print-directory pnr-unit || status=1
 	$(PNR_REPORT) --units $(PNR_UNIT) | tee $(PNR_UNIT_DIR)/report.txt || status=1
 	exit $$status
 else
 pnr:
+	$(cc-only)
 	$(pnr-check-flow)
 	rm -rf $(PNR_DIR)
 	mkdir -p $(PNR_DIR)
@@ -219,6 +254,7 @@ endif
 
 # One unit from synthesis to its routed netlist's equivalence, timed
 pnr-unit:
+	$(cc-only)
 	$(pnr-check-unit)
 	rm -rf $(PNR_UNIT_DIR)
 	mkdir -p $(PNR_UNIT_DIR)
@@ -261,6 +297,7 @@ pnr-eq:
 
 # The whole block at the layout size, for the gate-level runs
 pnr-top-synth:
+	$(cc-only)
 	$(pnr-check-flow)
 	mkdir -p $(PNR_TOP_DIR)/synth
 	$(call synth_layout,$(PNR_TOP),$(RTL_F),$(SYNTH_SDC),$(PNR_TOP_DIR)/synth,$(PNR_TOP_DIR)/synth/stages,,$(PNR_CORES))
@@ -279,11 +316,13 @@ pnr-reset-x:
 # Deliberate one-line RTL faults of dv/mutants/mutants.tsv, each run against its
 # test on a copy of the tree under build/mutants; every active row must be killed.
 mutants:
+	$(cc-only)
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --timeout $(TIMEOUT)
 
 # Rows marked equivalent, each proved equal to the RTL with eqy and its job
 # file in dv/mutants/equiv. Outside CI, because a proof takes many minutes.
 mutants-equiv:
+	$(cc-only)
 	$(PYTHON) scripts/mutants.py equiv --jobs $(JOBS)
 
 # Formal proofs at the formal size (8 aggregates, 16 flows), see formal/README.rst.
@@ -292,9 +331,14 @@ mutants-equiv:
 # at the end), and each is stopped after FORMAL_TIMEOUT seconds. Every job must
 # end in PASS: a failed, undecided, timed-out or crashed task fails the target.
 # PROP takes a proof (PROP=rate_bounds) or one task of it (PROP=rate_bounds:cut).
+ifeq ($(BLOCK),cc)
 FORMAL_PROPS := forwarding forwarding_loop pacer_order queues answer_bound rate_bounds
 FORMAL_ORDER := forwarding:stage4 answer_bound queues:evq forwarding_loop pacer_order \
   rate_bounds:clamp forwarding:pacer rate_bounds:cut queues:credit_fifo
+else
+FORMAL_PROPS := $(basename $(notdir $(wildcard $(FORMAL_SRC)/*.sby)))
+FORMAL_ORDER :=
+endif
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 2400
 
@@ -303,8 +347,8 @@ formal:
 	found=""
 	for want in $$wanted; do
 	  prop=$${want%%:*}
-	  [ -f formal/$$prop.sby ] || { echo "no proof named $$prop" >&2; exit 1; }
-	  tasks=$$(awk '/^\[/ { section = $$1; next } section == "[tasks]" && NF && $$1 !~ /^#/ { print $$1 }' formal/$$prop.sby)
+	  [ -f $(FORMAL_SRC)/$$prop.sby ] || { echo "no proof named $$prop" >&2; exit 1; }
+	  tasks=$$(awk '/^\[/ { section = $$1; next } section == "[tasks]" && NF && $$1 !~ /^#/ { print $$1 }' $(FORMAL_SRC)/$$prop.sby)
 	  if [ "$$want" != "$$prop" ]; then
 	    printf '%s\n' $$tasks | grep -qx "$${want#*:}" || { echo "no task named $$want" >&2; exit 1; }
 	    found="$$found $$want"
@@ -326,9 +370,9 @@ formal:
 	for job in $$jobs; do rm -f $(FORMAL_DIR)/$${job/:/_}.rc; done
 	printf '%s\n' $$jobs | xargs -P $(JOBS) -I{} sh -c \
 	  'job={}; prop=$${job%%:*}; task=$${job#$$prop}; name=$$prop$${task:+_$${task#:}}; \
-	   cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d ../$(FORMAL_DIR)/$$name $$prop.sby $${task#:} \
-	     > ../$(FORMAL_DIR)/$$name.log 2>&1; \
-	   echo $$? > ../$(FORMAL_DIR)/$$name.rc' || true
+	   cd $(FORMAL_SRC) && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(FORMAL_DIR))/$$name $$prop.sby $${task#:} \
+	     > $(abspath $(FORMAL_DIR))/$$name.log 2>&1; \
+	   echo $$? > $(abspath $(FORMAL_DIR))/$$name.rc' || true
 	failed=""
 	total=0
 	for job in $$jobs; do
@@ -388,6 +432,7 @@ endif
 .PHONY: coverage
 
 coverage:
+	$(cc-only)
 	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/annotated
 	mkdir -p $(COVERAGE_DIR)/data
 	$(PYTHON) scripts/coverage_report.py --suite $(SUITE) --kinds '$(COVERAGE_KINDS)' \
