@@ -27,6 +27,7 @@ SYNTH_TOP ?= cs_top
 SYNTH_SDC := syn/cs_top.sdc
 FORMAL_SRC := formal
 MUTANT_TABLE := dv/mutants/mutants.tsv
+LINT_WAIVERS := lint/verilator.vlt
 else ifeq ($(BLOCK),bm)
 BUILD := build/bm
 RTL_F := rtl/bm/cs_bm.f
@@ -43,6 +44,7 @@ SYNTH_TOP ?= cs_bm_top
 SYNTH_SDC := syn/cs_bm_top.sdc
 FORMAL_SRC := formal/bm
 MUTANT_TABLE := dv/bm/mutants/mutants.tsv
+LINT_WAIVERS := lint/bm.vlt
 else
 $(error BLOCK must be cc (the engine) or bm (the buffer manager))
 endif
@@ -151,7 +153,7 @@ help:
 
 lint:
 	for top in $(LINT_TOPS); do
-	  verilator --lint-only -Wall --top-module $$top lint/verilator.vlt -f $(RTL_F) $(SIM_MODELS)
+	  verilator --lint-only -Wall --top-module $$top $(LINT_WAIVERS) -f $(RTL_F) $(SIM_MODELS)
 	  slang -q -Werror --top $$top -f lint/slang.f -f $(RTL_F) $(SIM_MODELS)
 	done
 	echo "lint passed"
