@@ -318,13 +318,11 @@ pnr-reset-x:
 # Deliberate one-line RTL faults of dv/mutants/mutants.tsv, each run against its
 # test on a copy of the tree under build/mutants; every active row must be killed.
 mutants:
-	$(cc-only)
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --timeout $(TIMEOUT)
 
 # Rows marked equivalent, each proved equal to the RTL with eqy and its job
 # file in dv/mutants/equiv. Outside CI, because a proof takes many minutes.
 mutants-equiv:
-	$(cc-only)
 	$(PYTHON) scripts/mutants.py equiv --jobs $(JOBS)
 
 # Formal proofs at the formal size (8 aggregates, 16 flows), see formal/README.rst.

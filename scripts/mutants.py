@@ -13,12 +13,27 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-TABLE = ROOT / "dv/mutants/mutants.tsv"
-WORK = ROOT / "build/mutants"
+
+# Each block keeps its own table, RTL folder, unit benches and top-level bench.
+# BLOCK comes from the Makefile, as for every other target.
+BLOCKS = {
+    "cc": {"table": "dv/mutants", "work": "build/mutants", "rtl": "rtl", "glob": "cs_*.sv",
+           "not_units": r"cs_pkg|cs_top(_\w+)?", "units": "dv/unit",
+           "top": ["-f", "rtl/cs_sim.f", "-f", "dv/tb/tb.f", "--top", "tb_top"]},
+    "bm": {"table": "dv/bm/mutants", "work": "build/bm/mutants", "rtl": "rtl/bm",
+           "glob": "cs_bm_*.sv", "not_units": r"cs_bm_pkg|cs_bm_top(_\w+)?", "units": "dv/bm/unit",
+           "top": ["-f", "rtl/bm/cs_bm_sim.f", "-f", "dv/bm/tb/tb.f", "--top", "tb_bm"]},
+}
+BLOCK = BLOCKS[os.environ.get("BLOCK") or "cc"]
+TABLE = ROOT / BLOCK["table"] / "mutants.tsv"
+EQUIV = ROOT / BLOCK["table"] / "equiv"
+WORK = ROOT / BLOCK["work"]
+RTL = ROOT / BLOCK["rtl"]
+UNITS = ROOT / BLOCK["units"]
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "test", "pool", "status", "note"]
 HEADER = ("# Deliberate test bugs: each row is applied to a copy of the tree under "
-          "build/mutants/, never to the RTL itself.")
-NOT_UNITS = re.compile(r"cs_pkg|cs_top(_\w+)?")
+          f"{BLOCK['work']}/, never to the RTL itself.")
+NOT_UNITS = re.compile(BLOCK["not_units"])
 TREE = ["Makefile", "tools", "scripts", "rtl", "dv", "lint"]
 LOG_CAP = 64 << 20
 
@@ -164,14 +179,20 @@ def candidates(path):
 
 def unit_of(path):
     """The unit testbench whose file list holds this file, the longest name matching first."""
-    units = sorted((folder.name for folder in (ROOT / "dv/unit").iterdir() if folder.is_dir()),
+    if not UNITS.is_dir():
+        return None
+    units = sorted((folder.name for folder in UNITS.iterdir() if folder.is_dir()),
                    key=len, reverse=True)
     for unit in units:
-        file_list = ROOT / "dv/unit" / unit / f"{unit}.f"
+        file_list = UNITS / unit / f"{unit}.f"
         if path.stem.startswith(unit) and file_list.is_file() and \
-                f"rtl/{path.name}" in file_list.read_text().split():
+                rel(path) in file_list.read_text().split():
             return unit
     return None
+
+
+def rel(path):
+    return str(path.relative_to(ROOT))
 
 
 def read_table():
@@ -194,21 +215,26 @@ def draw(args):
         sys.exit(f"{TABLE.relative_to(ROOT)} exists: later draws only add rows (--add)")
     taken = {(row["file"], row["old"]) for row in rows}
     pools = {"control": [], "data": []}
-    for path in sorted((ROOT / "rtl").glob("cs_*.sv")):
+    tests = {}
+    for path in sorted(RTL.glob(BLOCK["glob"])):
         if NOT_UNITS.fullmatch(path.stem):
             continue
         unit = unit_of(path)
-        if unit is None:
-            sys.exit(f"no unit testbench lists rtl/{path.name}")
+        if unit is None and args.top_test:
+            # A unit without a bench of its own is caught at the top level
+            unit = path.stem
+            tests[unit] = args.top_test
+        elif unit is None:
+            sys.exit(f"no unit testbench lists {rel(path)}")
         for number, text, code in candidates(path):
-            if (f"rtl/{path.name}", text) in taken:
+            if (rel(path), text) in taken:
                 continue
             mask = mutable_mask(code)
             source = "".join(char if keep else " " for char, keep in zip(code, mask))
             target = code[:mask.index(True)] if True in mask else code
             control = CONTROL.search(source) or re.match(r"(end\s+else\s+)?if\b", code) \
                 or CONTROL_NAME.search(target) or FLAG.search(code)
-            key = f"rtl/{path.name}:{number}"
+            key = f"{rel(path)}:{number}"
             pools["control" if control else "data"].append((key, unit, number, text, code))
 
     drawn = []
@@ -241,7 +267,8 @@ def draw(args):
         status = "pending" if unit in args.pending else "active"
         added.append({"id": f"m{start + offset:02d}", "file": key.split(":")[0],
                       "line": str(number), "old": text, "new": new, "unit": unit,
-                      "test": f"unit {unit} 1", "pool": pool, "status": status, "note": ""})
+                      "test": tests.get(unit, f"unit {unit} 1"), "pool": pool, "status": status,
+                      "note": ""})
 
     # Rows already drawn stay as they are
     lines = [] if rows else [HEADER, "\t".join(COLUMNS)]
@@ -258,9 +285,9 @@ def slang_errors(tree, test):
     Errors that slang names with a warning flag (an index out of range, say) are left out,
     because the simulator builds such code and the test then judges it.
     """
-    kind, name, _ = test.split()
-    files = (["-f", f"dv/unit/{name}/{name}.f", "--top", f"tb_{name}"] if kind == "unit"
-             else ["-f", "rtl/cs_sim.f", "-f", "dv/tb/tb.f", "--top", "tb_top"])
+    kind, name = test.split()[:2]
+    files = (["-f", f"{BLOCK['units']}/{name}/{name}.f", "--top", f"tb_{name}"] if kind == "unit"
+             else BLOCK["top"])
     result = subprocess.run(["slang", "-q"] + files, cwd=tree, capture_output=True, text=True,
                             timeout=300)
     return {line for line in (result.stdout + result.stderr).splitlines()
@@ -279,7 +306,7 @@ def copy_tree(source, tree):
 
 
 def run_test(tree, test, timeout, log):
-    kind, name, seed = test.split()
+    kind, name, seed = test.split()[:3]
     selector = f"UNIT={name}" if kind == "unit" else f"TEST={name}"
     command = ["make", "--no-print-directory", "-s", "test", selector, f"SEED={seed}",
                f"TIMEOUT={timeout}", "JOBS=1"]
@@ -397,7 +424,7 @@ def equiv(args):
         sys.exit("missing tool: eqy")
     passed = failed = 0
     for row in rows:
-        job = ROOT / "dv/mutants/equiv" / f"{row['id']}.eqy"
+        job = EQUIV / f"{row['id']}.eqy"
         tree = WORK / f"{row['id']}-equiv"
         shutil.rmtree(tree, ignore_errors=True)
         if not job.is_file():
@@ -427,6 +454,7 @@ def main():
     drawing.add_argument("--seed", type=int, required=True)
     drawing.add_argument("--add", action="store_true")
     drawing.add_argument("--pending", nargs="*", default=[])
+    drawing.add_argument("--top-test", help="suite line of the test for units without a bench")
     running = commands.add_parser("run")
     running.add_argument("--ids", nargs="*")
     running.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
