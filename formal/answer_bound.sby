@@ -8,7 +8,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions --top fv_evq_dut cs_pkg.sv cs_credit_fifo.sv cs_evq_accept.sv cs_evq_credit.sv cs_evq_hold.sv cs_evq_order.sv cs_evq.sv fv_evq_dut.sv
+read_slang --ignore-assertions --top fv_evq_dut cs_pkg.sv cs_credit_fifo.sv cs_evq_accept.sv cs_evq_credit.sv cs_evq_hold.sv cs_evq_order.sv cs_evq_scrub.sv cs_evq_s_lane.sv cs_evq_r_lane.sv cs_evq.sv fv_evq_dut.sv
 read_slang -D FV_BOUND --top fv_evq cs_pkg.sv fv_evq.sv
 prep -flatten -top fv_evq
 
@@ -19,6 +19,9 @@ prep -flatten -top fv_evq
 ../rtl/cs_evq_credit.sv
 ../rtl/cs_evq_hold.sv
 ../rtl/cs_evq_order.sv
+../rtl/cs_evq_scrub.sv
+../rtl/cs_evq_s_lane.sv
+../rtl/cs_evq_r_lane.sv
 ../rtl/cs_evq.sv
 fv_evq_dut.sv
 fv_evq.sv

@@ -224,19 +224,19 @@ module fv_evq_dut
 
   // Order FIFOs
   for (genvar i = 0; i < S_ORDER_DEPTH; i++) begin : g_s_order
-    assign s_order_storage_o[i] = u_evq.u_s_order.storage[i];
+    assign s_order_storage_o[i] = u_evq.u_s_lane.u_order.storage[i];
   end
 
   for (genvar i = 0; i < R_ORDER_DEPTH; i++) begin : g_r_order
-    assign r_order_storage_o[i] = u_evq.u_r_order.storage[i];
+    assign r_order_storage_o[i] = u_evq.u_r_lane.u_order.storage[i];
   end
 
-  assign s_order_read_o  = u_evq.u_s_order.read_pointer;
-  assign s_order_write_o = u_evq.u_s_order.write_pointer;
-  assign s_order_count_o = u_evq.u_s_order.count;
-  assign r_order_read_o  = u_evq.u_r_order.read_pointer;
-  assign r_order_write_o = u_evq.u_r_order.write_pointer;
-  assign r_order_count_o = u_evq.u_r_order.count;
+  assign s_order_read_o  = u_evq.u_s_lane.u_order.read_pointer;
+  assign s_order_write_o = u_evq.u_s_lane.u_order.write_pointer;
+  assign s_order_count_o = u_evq.u_s_lane.u_order.count;
+  assign r_order_read_o  = u_evq.u_r_lane.u_order.read_pointer;
+  assign r_order_write_o = u_evq.u_r_lane.u_order.write_pointer;
+  assign r_order_count_o = u_evq.u_r_lane.u_order.count;
 
   // Commands and guards
   assign cmd_busy_o      = u_evq.cmd_busy_q;
@@ -244,19 +244,19 @@ module fv_evq_dut
   assign cmd_r_pending_o = u_evq.cmd_r_pending_q;
   assign cmd_s_join_o    = u_evq.cmd_s_join_q;
   assign cmd_r_join_o    = u_evq.cmd_r_join_q;
-  assign s_guard_o       = u_evq.s_guard_q;
-  assign r_guard_o       = u_evq.r_guard_q;
-  assign s_hold_recent_o = u_evq.u_s_hold.valid_q;
-  assign r_hold_recent_o = u_evq.u_r_hold.valid_q;
-  assign s_hold_count_o  = u_evq.u_s_hold.queued_q;
-  assign s_hold_ctx_o    = u_evq.u_s_hold.queued_ctx_q;
-  assign s_hold_t_o      = u_evq.u_s_hold.queued_t_q;
-  assign s_hold_timed_o  = u_evq.u_s_hold.queued_timed_q;
-  assign s_hold_mask_o   = u_evq.u_s_hold.mask_q;
-  assign r_hold_count_o  = u_evq.u_r_hold.queued_q;
-  assign r_hold_ctx_o    = u_evq.u_r_hold.queued_ctx_q;
-  assign r_hold_t_o      = u_evq.u_r_hold.queued_t_q;
-  assign r_hold_mask_o   = u_evq.u_r_hold.mask_q;
+  assign s_guard_o       = u_evq.u_s_lane.u_scrub.guard_q;
+  assign r_guard_o       = u_evq.u_r_lane.u_scrub.guard_q;
+  assign s_hold_recent_o = u_evq.u_s_lane.u_hold.valid_q;
+  assign r_hold_recent_o = u_evq.u_r_lane.u_hold.valid_q;
+  assign s_hold_count_o  = u_evq.u_s_lane.u_hold.queued_q;
+  assign s_hold_ctx_o    = u_evq.u_s_lane.u_hold.queued_ctx_q;
+  assign s_hold_t_o      = u_evq.u_s_lane.u_hold.queued_t_q;
+  assign s_hold_timed_o  = u_evq.u_s_lane.u_hold.queued_timed_q;
+  assign s_hold_mask_o   = u_evq.u_s_lane.u_hold.mask_q;
+  assign r_hold_count_o  = u_evq.u_r_lane.u_hold.queued_q;
+  assign r_hold_ctx_o    = u_evq.u_r_lane.u_hold.queued_ctx_q;
+  assign r_hold_t_o      = u_evq.u_r_lane.u_hold.queued_t_q;
+  assign r_hold_mask_o   = u_evq.u_r_lane.u_hold.mask_q;
 
   // E lane
   assign e_issued_o      = u_evq.e_issued_q;

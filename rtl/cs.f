@@ -9,6 +9,9 @@ rtl/cs_evq_accept.sv
 rtl/cs_evq_credit.sv
 rtl/cs_evq_hold.sv
 rtl/cs_evq_order.sv
+rtl/cs_evq_scrub.sv
+rtl/cs_evq_s_lane.sv
+rtl/cs_evq_r_lane.sv
 rtl/cs_evq.sv
 rtl/cs_ctxmem_store.sv
 rtl/cs_ctxmem.sv

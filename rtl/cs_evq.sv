@@ -63,27 +63,12 @@ module cs_evq
 
   localparam int unsigned DEPTH = CFG.queue_depth;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-  localparam int unsigned S_ORDER_DEPTH = 2 ** $clog2(2 * DEPTH + 1);
-  localparam int unsigned R_ORDER_DEPTH = 2 ** $clog2(DEPTH + 1);
-  localparam int unsigned GUARD_W = $clog2(CFG.scrub_guard + 1);
-  localparam logic [GUARD_W-1:0] GUARD_LIMIT = GUARD_W'(CFG.scrub_guard);
 
   // Cycles from the last issue until a lane holds nothing
   localparam int unsigned S_DRAIN = S_RSP + 1;
   localparam int unsigned R_DRAIN = R_WB + 4;
   localparam int unsigned E_DRAIN = E_LATENCY;
   localparam int unsigned IDLE_W = $clog2(S_DRAIN + 1);
-
-  typedef enum logic [1:0] {
-    TAG_FB,
-    TAG_SEND,
-    TAG_S_CMD
-  } s_tag_e;
-
-  typedef enum logic {
-    TAG_RX,
-    TAG_R_CMD
-  } r_tag_e;
 
   typedef struct packed {
     send_req_t    req;
@@ -378,278 +363,88 @@ module cs_evq
   // S lane
   // ---------------------------------------------------------------------------
 
-  logic                                                 scrub_enable;
-  s_tag_e                                               s_push_tag    [3];
-  s_tag_e                                               s_tag;
-  logic                                                 s_head_valid;
-  logic                                                 s_order_empty;
-  logic        [$clog2(S_ORDER_DEPTH+1)-1:0]            s_order_count;
-  logic                                                 s_arrival;
-  logic                                                 s_event;
-  logic                                                 s_take;
-  logic                                                 s_scrub;
-  logic                                                 s_hold;
-  logic                                                 s_timed;
-  logic                                                 fb_issue;
-  logic                                                 send_issue;
-  logic        [                  CTX_W-1:0]            s_ctx;
-  logic        [                    T_W-1:0]            s_t;
-  logic        [                    T_W-1:0]            s_newest_t_q;
-  logic        [                GUARD_W-1:0]            s_guard_q;
-  logic                                                 s_starved;
-  logic        [                        1:0][CTX_W-1:0] s_head_ctx;
-  logic        [                        1:0][  T_W-1:0] s_head_t;
-  // Every fb_in is timed, and only part of each head goes into a record.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [                        1:0]            s_head_timed;
-  fb_in_t                                               fb_next;
-  send_entry_t                                          send_next;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic s_order_empty;
+  logic s_hold;
 
-  assign scrub_enable  = init_done_i && !quiesce_req_i;
-
-  assign s_push_tag[0] = TAG_FB;
-  assign s_push_tag[1] = TAG_SEND;
-  assign s_push_tag[2] = TAG_S_CMD;
-
-  cs_evq_order #(
-      .T     (s_tag_e),
-      .PUSHES(3),
-      .DEPTH (S_ORDER_DEPTH)
-  ) u_s_order (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      ({cmd_s_join_q, send_arrived, fb_checked}),
-      .tag_i       (s_push_tag),
-      .pop_i       (s_take),
-      .head_o      (s_tag),
-      .head_valid_o(s_head_valid),
-      .empty_o     (s_order_empty),
-      .count_o     (s_order_count)
+  cs_evq_s_lane #(
+      .CFG       (CFG),
+      .send_req_t(send_req_t),
+      .fb_in_t   (fb_in_t)
+  ) u_s_lane (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_done_i       (init_done_i),
+      .quiesce_i         (quiesce_req_i),
+      .spacing_i         (s_spacing_q),
+      .fb_checked_i      (fb_checked),
+      .fb_in_i           (fb_arrival),
+      .fb_head_i         (fb_head),
+      .send_arrived_i    (send_arrived),
+      .send_req_i        (send_arrival),
+      .send_marks_i      (send_marks),
+      .send_status_i     (send_status),
+      .send_head_req_i   (send_head.req),
+      .send_head_marks_i (send_head.marks),
+      .send_head_status_i(send_head.status),
+      .fb_empty_i        (fb_empty),
+      .send_empty_i      (send_empty),
+      .fb_count_i        (fb_count),
+      .send_count_i      (send_count),
+      .cmd_pending_i     (cmd_s_pending_q),
+      .cmd_join_i        (cmd_s_join_q),
+      .cmd_i             (cmd_s_i),
+      .scrub_ctx_i       (scrub_send_idx_i),
+      .scrub_flow_i      (scrub_flow_idx_i),
+      .fb_direct_o       (fb_direct),
+      .fb_pop_o          (fb_pop),
+      .send_direct_o     (send_direct),
+      .send_pop_o        (send_pop),
+      .cmd_issue_o       (s_cmd_issue),
+      .order_empty_o     (s_order_empty),
+      .valid_o           (s_valid_o),
+      .issue_o           (s_issue_o),
+      .hold_o            (s_hold),
+      .starved_o         (scrub_starved_s_o)
   );
 
-  // With an empty order FIFO the candidate is this cycle's first arrival.
-  assign s_arrival = s_order_empty;
-  assign s_event   = s_head_valid && (s_tag != TAG_S_CMD);
-
-  // The hold keeps its own copy of the queued fb_in (queue 0) and send_req
-  // (queue 1) times, and the lane takes the candidate's ctx and t_ns from it.
-  cs_evq_hold #(
-      .WINDOW(I_S),
-      .QUEUES(2),
-      .DEPTH (DEPTH)
-  ) u_s_hold (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .arrive_i           ({send_arrived, fb_checked}),
-      .arrive_ctx_i       ({send_arrival.ctx, fb_arrival.ctx}),
-      .arrive_t_i         ({send_arrival.t_ns, fb_arrival.t_ns}),
-      .arrive_timed_i     ({send_status == ST_OK, 1'b1}),
-      .direct_i           ({send_direct, fb_direct}),
-      .pop_i              ({send_pop, fb_pop}),
-      .spacing_i          (s_spacing_q),
-      .candidate_i        (s_event),
-      .candidate_queue_i  (s_tag == TAG_SEND),
-      .candidate_arrival_i(s_arrival),
-      .head_ctx_o         (s_head_ctx),
-      .head_t_o           (s_head_t),
-      .head_timed_o       (s_head_timed),
-      .candidate_ctx_o    (s_ctx),
-      .candidate_t_o      (s_t),
-      .candidate_timed_o  (s_timed),
-      .hold_o             (s_hold)
-  );
-
-  // Scrub only in cycles the lane cannot use otherwise (nothing queued or a
-  // held head), because a forced slot would cost a source with no credit
-  // slack one transfer. The guard only reports a starved lane.
-  assign s_starved = s_guard_q >= GUARD_LIMIT;
-  assign s_take = s_head_valid && !s_hold;
-  assign s_scrub = scrub_enable && (!s_head_valid || s_hold);
-  assign s_cmd_issue = s_take && (s_tag == TAG_S_CMD);
-  assign fb_issue = s_take && (s_tag == TAG_FB);
-  assign send_issue = s_take && (s_tag == TAG_SEND);
-  assign fb_direct = fb_issue && s_arrival;
-  assign fb_pop = fb_issue && !s_arrival;
-  assign send_direct = send_issue && s_arrival;
-  assign send_pop = send_issue && !s_arrival;
-
-  assign fb_next = s_arrival ? fb_arrival : fb_head;
-  assign send_next = s_arrival ? send_entry : send_head;
-
-  always_comb begin
-    s_issue_o = '0;
-    if (s_scrub) begin
-      s_issue_o.op   = SOP_SCRUB;
-      s_issue_o.ctx  = scrub_send_idx_i;
-      s_issue_o.flow = scrub_flow_idx_i;
-    end else begin
-      case (s_tag)
-        TAG_FB: begin
-          s_issue_o.op   = SOP_FB;
-          s_issue_o.ctx  = s_ctx;
-          s_issue_o.ece  = fb_next.ece;
-          s_issue_o.cap8 = fb_next.cap8;
-          s_issue_o.t_ns = s_t;
-        end
-        TAG_SEND: begin
-          s_issue_o.op          = s_timed ? SOP_SEND : SOP_SKIP;
-          s_issue_o.skip_status = send_next.status;
-          s_issue_o.ctx         = s_ctx;
-          s_issue_o.flow        = send_next.req.flow;
-          s_issue_o.bytes       = send_next.req.bytes;
-          s_issue_o.t_ns        = s_t;
-          s_issue_o.marks       = send_next.marks;
-        end
-        default: begin
-          s_issue_o = cmd_s_i;
-          if (cmd_s_i.op == SOP_READ) begin
-            s_issue_o.t_ns = s_newest_t_q;
-          end
-        end
-      endcase
-    end
-  end
-
-  assign s_valid_o = s_take || s_scrub;
-  assign hold_s_o  = s_hold;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s_newest_t_q <= '0;
-      s_guard_q    <= '0;
-    end else begin
-      if (s_take && (s_tag != TAG_S_CMD) && cs_t_less(s_newest_t_q, s_t)) begin
-        s_newest_t_q <= s_t;
-      end
-      if (s_scrub) begin
-        s_guard_q <= '0;
-      end else if (scrub_enable && !s_starved) begin
-        s_guard_q <= s_guard_q + 1'b1;
-      end
-    end
-  end
+  assign hold_s_o = s_hold;
 
   // ---------------------------------------------------------------------------
   // R lane
   // ---------------------------------------------------------------------------
 
-  r_tag_e                                r_push_tag        [2];
-  r_tag_e                                r_tag;
-  logic                                  r_head_valid;
-  logic                                  r_order_empty;
-  logic    [$clog2(R_ORDER_DEPTH+1)-1:0] r_order_count;
-  logic                                  r_arrival;
-  logic                                  r_take;
-  logic                                  r_scrub;
-  logic                                  r_hold;
-  logic                                  r_timed;
-  logic                                  rx_issue;
-  logic    [                GUARD_W-1:0] r_guard_q;
-  logic                                  r_starved;
-  logic    [                  CTX_W-1:0] r_ctx;
-  logic    [                    T_W-1:0] r_t;
-  logic    [                  CTX_W-1:0] r_head_ctx;
-  logic    [                    T_W-1:0] r_head_t;
-  // Only part of the head goes into the record.
-  /* verilator lint_off UNUSEDSIGNAL */
-  rx_pkt_t                               rx_next;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Every rx_pkt is timed.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                  r_head_timed;
-  logic                                  r_candidate_timed;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic r_order_empty;
+  logic r_hold;
 
-  assign r_push_tag[0] = TAG_RX;
-  assign r_push_tag[1] = TAG_R_CMD;
-
-  cs_evq_order #(
-      .T     (r_tag_e),
-      .PUSHES(2),
-      .DEPTH (R_ORDER_DEPTH)
-  ) u_r_order (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      ({cmd_r_join_q, rx_checked}),
-      .tag_i       (r_push_tag),
-      .pop_i       (r_take),
-      .head_o      (r_tag),
-      .head_valid_o(r_head_valid),
-      .empty_o     (r_order_empty),
-      .count_o     (r_order_count)
+  cs_evq_r_lane #(
+      .CFG     (CFG),
+      .rx_pkt_t(rx_pkt_t)
+  ) u_r_lane (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_done_i  (init_done_i),
+      .quiesce_i    (quiesce_req_i),
+      .spacing_i    (r_spacing_q),
+      .rx_checked_i (rx_checked),
+      .rx_pkt_i     (rx_arrival),
+      .rx_head_i    (rx_head),
+      .rx_empty_i   (rx_empty),
+      .rx_count_i   (rx_count),
+      .cmd_pending_i(cmd_r_pending_q),
+      .cmd_join_i   (cmd_r_join_q),
+      .cmd_i        (cmd_r_i),
+      .scrub_ctx_i  (scrub_recv_idx_i),
+      .rx_direct_o  (rx_direct),
+      .rx_pop_o     (rx_pop),
+      .cmd_issue_o  (r_cmd_issue),
+      .order_empty_o(r_order_empty),
+      .valid_o      (r_valid_o),
+      .issue_o      (r_issue_o),
+      .hold_o       (r_hold),
+      .starved_o    (scrub_starved_r_o)
   );
 
-  assign r_arrival = r_order_empty;
-  assign r_timed   = (r_tag == TAG_RX);
-
-  cs_evq_hold #(
-      .WINDOW(I_R),
-      .QUEUES(1),
-      .DEPTH (DEPTH)
-  ) u_r_hold (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .arrive_i           (rx_checked),
-      .arrive_ctx_i       (rx_arrival.ctx),
-      .arrive_t_i         (rx_arrival.t_ns),
-      .arrive_timed_i     (1'b1),
-      .direct_i           (rx_direct),
-      .pop_i              (rx_pop),
-      .spacing_i          (r_spacing_q),
-      .candidate_i        (r_head_valid && r_timed),
-      .candidate_queue_i  (1'b0),
-      .candidate_arrival_i(r_arrival),
-      .head_ctx_o         (r_head_ctx),
-      .head_t_o           (r_head_t),
-      .head_timed_o       (r_head_timed),
-      .candidate_ctx_o    (r_ctx),
-      .candidate_t_o      (r_t),
-      .candidate_timed_o  (r_candidate_timed),
-      .hold_o             (r_hold)
-  );
-
-  assign r_starved = r_guard_q >= GUARD_LIMIT;
-  assign r_take = r_head_valid && !r_hold;
-  assign r_scrub = scrub_enable && (!r_head_valid || r_hold);
-  assign r_cmd_issue = r_take && !r_timed;
-  assign rx_issue = r_take && r_timed;
-  assign rx_direct = rx_issue && r_arrival;
-  assign rx_pop = rx_issue && !r_arrival;
-  assign rx_next = r_arrival ? rx_arrival : rx_head;
-
-  always_comb begin
-    r_issue_o = '0;
-    if (r_scrub) begin
-      r_issue_o.op  = ROP_SCRUB;
-      r_issue_o.ctx = scrub_recv_idx_i;
-    end else if (r_timed) begin
-      r_issue_o.op    = ROP_PKT;
-      r_issue_o.ctx   = r_ctx;
-      r_issue_o.ecn   = rx_next.ecn;
-      r_issue_o.cap8  = rx_next.cap8;
-      r_issue_o.bytes = rx_next.bytes;
-      r_issue_o.t_ns  = r_t;
-    end else begin
-      r_issue_o = cmd_r_i;
-    end
-  end
-
-  assign r_valid_o = r_take || r_scrub;
   assign hold_r_o = r_hold;
-
-  assign scrub_starved_s_o = s_starved;
-  assign scrub_starved_r_o = r_starved;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_guard_q <= '0;
-    end else if (r_scrub) begin
-      r_guard_q <= '0;
-    end else if (scrub_enable && !r_starved) begin
-      r_guard_q <= r_guard_q + 1'b1;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // E lane
@@ -775,22 +570,6 @@ module cs_evq
       && !(egr_pop && egr_empty))
   else $error("pop from an empty queue");
 
-  s_tag_backed_a :
-  assert property (!s_order_empty |-> (s_tag == TAG_FB && !fb_empty)
-      || (s_tag == TAG_SEND && !send_empty) || (s_tag == TAG_S_CMD && cmd_s_pending_q))
-  else $error("S order tag without its entry");
-
-  r_tag_backed_a :
-  assert property (!r_order_empty |-> (r_tag == TAG_RX && !rx_empty)
-      || (r_tag == TAG_R_CMD && cmd_r_pending_q))
-  else $error("R order tag without its entry");
-
-  order_counts_a :
-  assert property (32'(s_order_count) == 32'(send_count) + 32'(fb_count)
-      + 32'(cmd_s_pending_q && !cmd_s_join_q)
-      && 32'(r_order_count) == 32'(rx_count) + 32'(cmd_r_pending_q && !cmd_r_join_q))
-  else $error("order FIFO count disagrees with the queues");
-
   arrivals_behind_queue_a :
   assert property ((fb_direct || send_direct) |-> fb_empty && send_empty
       && !(send_direct && fb_checked) && (!rx_direct || rx_empty) && (!egr_direct || egr_empty))
@@ -808,28 +587,6 @@ module cs_evq
   egress_hold_once_a :
   assert property (e_valid_o && egr_empty && egr_checked |-> !$past(e_hold))
   else $error("an arrival issued while an older observation was held");
-
-  fb_head_copied_a :
-  assert property (!fb_empty |-> s_head_ctx[0] == fb_head.ctx && s_head_t[0] == fb_head.t_ns)
-  else $error("fb_in head copy differs from its queue");
-
-  send_head_copied_a :
-  assert property (!send_empty |-> s_head_ctx[1] == send_head.req.ctx
-      && s_head_t[1] == send_head.req.t_ns && s_head_timed[1] == (send_head.status == ST_OK))
-  else $error("send_req head copy differs from its queue");
-
-  r_head_copied_a :
-  assert property (!rx_empty |-> r_head_ctx == rx_head.ctx && r_head_t == rx_head.t_ns
-      && r_head_timed)
-  else $error("R lane head copy differs from its queue");
-
-  no_scrub_in_quiesce_a :
-  assert property (quiesce_req_i |-> !s_scrub && !r_scrub)
-  else $error("scrub slot during quiesce");
-
-  scrub_guard_a :
-  assert property (32'(s_guard_q) <= CFG.scrub_guard && 32'(r_guard_q) <= CFG.scrub_guard)
-  else $error("scrub guard overran");
 
   cmd_held_a :
   assert property (cmd_busy_q |-> cmd_valid_i && $stable(
