@@ -17,12 +17,23 @@ written into its queue only when it has to wait. The checks therefore cost no
 cycle: a send_req presented in cycle *c* is checked and issued in *c*\ +1, as
 it would be from a queue written at the end of *c*.
 
-The unit is split into ``cs_evq`` (queues, order, lane issue, commands,
-quiesce, E lane) and four submodules: ``cs_evq_accept`` (the arrival
-registers, the checks and the mark sample), ``cs_evq_credit`` (credit return
-of one channel), ``cs_evq_order`` (the order FIFO) and ``cs_evq_hold`` (the
-hold of one lane, with a copy of the ctx, t_ns and threshold of its queued
-events). The queues are ``cs_credit_fifo`` instances.
+``cs_evq`` itself holds the queues (``cs_credit_fifo`` instances), the
+commands, the E lane and the quiesce, and instantiates the submodules below.
+The S and R lane modules each contain an order FIFO, a hold and a scrub slot
+of their own.
+
+==================  ==========================================================
+Module              Contents
+==================  ==========================================================
+``cs_evq_accept``   Arrival registers, checks and the mark sample
+``cs_evq_credit``   Credit return of one channel (four instances)
+``cs_evq_s_lane``   S lane issue: order, hold, scrub slot and issue record
+``cs_evq_r_lane``   R lane issue, built like the S lane
+``cs_evq_order``    Order FIFO of stream tags (one in each lane)
+``cs_evq_hold``     Hold of one lane, with a copy of the ctx, t_ns and
+                    threshold of its queued events
+``cs_evq_scrub``    Scrub slot and starvation guard of one lane
+==================  ==========================================================
 
 Ports
 -----
