@@ -725,3 +725,27 @@ Longest PARAM_LOAD, traffic through it   79 cycles, status polls included
 
 The closed loop (``rtt_fair``) runs and misses its fairness target, as
 described above and in :doc:`known_issues`.
+
+Equivalence of the cs_evq split
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+cs_evq had grown past the size limit of a module, so the issue logic of its S
+and R lanes moved into ``cs_evq_s_lane`` and ``cs_evq_r_lane``, and the scrub
+slot and guard, alike in both, into ``cs_evq_scrub``. We proved the split unit
+equal to the RTL before it (commit 9a15fc8) once, outside CI.
+``make pnr-synth PNR_UNIT=cs_evq PNR_CORES=2`` synthesized the new RTL at the
+layout size with its stages. The reference was written from a copy of the old
+RTL under ``build/`` by the ``eq_reference`` step of ``tools/tools.mk`` with
+``CFG=cs_pkg::CS_CFG_LAYOUT``, and the job by its ``eq_job`` step, as
+``make pnr-eq`` does for a routed netlist, with two threads.
+
+============================  ==========================================  ======
+Step                          Result                                      Time
+============================  ==========================================  ======
+Synthesis of the split unit   27,107 cells, 5,271 flops, worst slack      21 s
+                              -34.5 ps, the figures and worst paths of
+                              the old RTL under the new instance names
+Netlist against the old RTL   equivalent                                  111 s
+============================  ==========================================  ======
+
+The times are wall-clock times on two cores of the shared machine.
