@@ -461,16 +461,16 @@ cycle that credits allow. It passes in two-state runs from random state, in
 four-state runs from X, and in Verilator.
 
 Synthesis of the unit alone at the slow corner (``make synth-units
-SYNTH_UNITS=cs_evq``), with 0.5 ns of input and output delay, meets the
-2.5 ns clock as written, with a worst slack of +39.7 ps and no negative slack
-(26,467 cells, 5,279 flops, 3,722 um2). The worst paths run from the rx_pkt
-arrival register through the regression compare into the hold's copies of
-the queued events. Before the arrival registers the unit missed by 194.8 ps
-(total -16.1 ns, 15,964 cells, 3,029 flops), on the send_req fields and the
-spacing parameters into the queue entry and the hold masks. The flops added
-are the arrival registers, the port marks and times registered at
-acceptance, the thresholds stored with the queued events and the copies of
-the parameters.
+SYNTH_UNITS=cs_evq``), with 0.5 ns of input and output delay, misses the
+2.5 ns clock by 15.3 ps (total -739.9 ps, 26,254 cells, 5,267 flops,
+3,694 um2), as :doc:`known_issues` lists. The worst paths run from the rx_pkt
+and send_req arrival registers through the regression compare into the
+hold's copies of the queued events. Before the arrival registers the unit
+missed by 194.8 ps (total -16.1 ns, 15,964 cells, 3,029 flops), on the
+send_req fields and the spacing parameters into the queue entry and the hold
+masks. The flops added are the arrival registers, the port marks and times
+registered at acceptance, the thresholds stored with the queued events and
+the copies of the parameters.
 
 In the full design (``make synth``) the worst path through cs_evq has
 46.5 ps to spare, from the copy of ``fb_floor`` through the mark sum and
