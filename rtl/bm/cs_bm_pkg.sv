@@ -323,4 +323,14 @@ package cs_bm_pkg;
     BST_BAD_CMD   = 8'd7
   } cs_bm_status_e;
 
+  // ---------------------------------------------------------------------------
+  // Records inside the ingress, accounting and free list group
+  // ---------------------------------------------------------------------------
+
+  // Admission decision for the sop in the decision stage
+  typedef struct packed {
+    logic       admit;
+    cs_bm_iev_e kind;
+  } cs_bm_decision_t;
+
 endpackage
