@@ -1,0 +1,748 @@
+// Input cell queues, the input arbiter and the packet state of every input.
+// A cell is taken from its queue in stage 0, classified against its input's
+// packet state in stage 1 and settled in stage 2, where the accounting decides
+// a sop, a stored cell gets its address and writes its link, and the answer,
+// the append and the events are registered. Stage 1 does not wait for the
+// decision on a packet's sop: it prepares the outcome of a cell for a stored
+// and for a dropped packet, and stage 2 picks one.
+module cs_bm_ingress
+  import cs_bm_pkg::*;
+#(
+    parameter cs_bm_cfg_t CFG = BM_CFG_DEFAULT,
+    parameter type cell_t = cs_bm_cell_t,
+    parameter type enq_rsp_t = cs_bm_enq_rsp_t
+) (
+    input logic clk_i,
+    // The assertions' disable iff reads as a synchronous use to the linter.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic soft_reset_i,
+    input logic init_done_i,
+    input logic [NUM_INPUT_MAX-1:0] input_enable_i,
+    input logic [NUM_INPUT_MAX-1:0] credit_mode_i,
+
+    input  logic  [CFG.num_input-1:0] cell_valid_i,
+    input  cell_t [CFG.num_input-1:0] cell_i,
+    output logic  [CFG.num_input-1:0] cell_credit_o,
+
+    output logic     enq_rsp_valid_o,
+    output enq_rsp_t enq_rsp_o,
+
+    input  logic              free_ready_i,
+    input  logic [ADDR_W-1:0] free_addr_i,
+    output logic              free_take_o,
+
+    output cs_bm_admit_t                  snap_o,
+    output logic                          op_admit_o,
+    output logic                          op_release_o,
+    output logic            [CELLS_W-1:0] release_cells_o,
+    input  cs_bm_decision_t               decision_i,
+
+    output logic           link_wr_valid_o,
+    output cs_bm_link_wr_t link_wr_o,
+    output logic           append_valid_o,
+    output cs_bm_pkt_t     append_o,
+
+    output logic              in_event_valid_o,
+    output cs_bm_in_event_t   in_event_o,
+    output logic              credit_ret_valid_o,
+    output cs_bm_credit_ret_t credit_ret_o,
+    output logic              err_valid_o,
+    output cs_bm_err_t        err_o
+);
+
+  localparam int unsigned NUM_INPUT = CFG.num_input;
+  localparam int unsigned DEPTH = CFG.in_depth;
+  localparam int unsigned INPUT_IDX_W = (NUM_INPUT > 1) ? $clog2(NUM_INPUT) : 1;
+  localparam int unsigned CREDIT_W = $clog2(DEPTH + 1);
+  localparam int unsigned LOAD_W = $clog2(NUM_INPUT + 1);
+
+  typedef enum logic [1:0] {
+    PH_IDLE,
+    PH_SKIP,
+    PH_PACKET,
+    PH_DROP_MALFORMED
+  } phase_e;
+
+  typedef enum logic [1:0] {
+    ACT_DISCARD,
+    ACT_STORE,
+    ACT_ADMIT
+  } action_e;
+
+  // Outcome of one cell. For ACT_ADMIT the malformed kind, the append and the
+  // release hold only if the sop is admitted, and the release is the rest of a
+  // packet cut at its own sop, which goes to the accounting a cycle later.
+  typedef struct packed {
+    action_e            action;
+    cs_bm_iev_e         event_kind;
+    cs_bm_malformed_e   malformed;
+    logic               credit_back;
+    logic               append;
+    logic               bad;
+    logic [CELLS_W-1:0] append_cells;
+    logic               release_rest;
+    logic [CELLS_W-1:0] release_cells;
+  } outcome_t;
+
+  typedef struct packed {
+    phase_e phase;
+    logic   skip_credit;
+    logic   start;
+    logic   advance;
+  } next_t;
+
+  typedef struct packed {
+    logic              sop;
+    logic              eop;
+    logic [PRIO_W-1:0] prio;
+    logic [PORT_W-1:0] port;
+    logic [LEN_W-1:0]  length;
+  } fields_t;
+
+  typedef struct packed {
+    logic               flush;
+    logic [INPUT_W-1:0] input_idx;
+    fields_t            fields;
+    logic               credit_input;
+    logic               depends;
+    outcome_t           stored_outcome;
+    outcome_t           dropped_outcome;
+    logic [PORT_W-1:0]  packet_port;
+    logic [PRIO_W-1:0]  packet_prio;
+    logic [LEN_W-1:0]   packet_length;
+  } stage2_t;
+
+  // An index keeps the bits that the configured size needs, and the range
+  // assertions check the rest.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [INPUT_IDX_W-1:0] input_index(input logic [INPUT_W-1:0] value);
+    return INPUT_IDX_W'(value);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Stage 0: queues, credits and the arbiter
+  // ---------------------------------------------------------------------------
+
+  cell_t   [  NUM_INPUT-1:0]               head;
+  logic    [  NUM_INPUT-1:0]               empty;
+  logic    [  NUM_INPUT-1:0]               full;
+  logic    [  NUM_INPUT-1:0][CREDIT_W-1:0] stored;
+  logic    [  NUM_INPUT-1:0]               pop;
+  logic                                    take;
+  logic    [INPUT_IDX_W-1:0]               winner;
+  logic    [INPUT_IDX_W-1:0]               round_robin_q;
+  logic                                    bubble_q;
+  logic                                    loaded_q;
+  fields_t                                 head_fields;
+
+  for (genvar i = 0; i < NUM_INPUT; i++) begin : g_queue
+    logic                granted_q;
+    logic [CREDIT_W-1:0] owed_q;
+    logic                credit_q;
+    logic [  CREDIT_W:0] available;
+    logic                grant_now;
+
+    cs_credit_fifo #(
+        .T    (cell_t),
+        .DEPTH(DEPTH)
+    ) u_queue (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (cell_valid_i[i]),
+        .data_i (cell_i[i]),
+        .full_o (full[i]),
+        .pop_i  (pop[i]),
+        .data_o (head[i]),
+        .empty_o(empty[i]),
+        .count_o(stored[i])
+    );
+
+    // The first cycle with init_done high grants the whole queue, once after
+    // reset. A soft reset keeps the queue and every credit.
+    assign grant_now = !granted_q && init_done_i;
+    assign available = (CREDIT_W + 1)'(owed_q) + (CREDIT_W + 1)'(pop[i])
+        + (grant_now ? (CREDIT_W + 1)'(DEPTH) : '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        granted_q <= 1'b0;
+        owed_q    <= '0;
+        credit_q  <= 1'b0;
+      end else begin
+        granted_q <= granted_q || init_done_i;
+        owed_q    <= CREDIT_W'(available - (CREDIT_W + 1)'(available != '0));
+        credit_q  <= (available != '0);
+      end
+    end
+
+    assign cell_credit_o[i] = credit_q;
+  end
+
+  // Round robin from the input after the last one taken
+  always_comb begin
+    winner = round_robin_q;
+    for (int offset = NUM_INPUT - 1; offset >= 0; offset--) begin
+      logic [INPUT_IDX_W-1:0] candidate;
+      candidate = INPUT_IDX_W'((int'(round_robin_q) + offset) % NUM_INPUT);
+      if (!empty[candidate]) begin
+        winner = candidate;
+      end
+    end
+  end
+
+  assign take = init_done_i && !soft_reset_i && loaded_q && !bubble_q && (empty != '1);
+
+  always_comb begin
+    pop = '0;
+    pop[winner] = take;
+  end
+
+  assign head_fields.sop = head[winner].sop;
+  assign head_fields.eop = head[winner].eop;
+  assign head_fields.prio = head[winner].prio;
+  assign head_fields.port = head[winner].port;
+  assign head_fields.length = head[winner].length;
+
+  // Stage 1 register
+  logic                  stage1_valid_q;
+  logic    [INPUT_W-1:0] stage1_input_q;
+  fields_t               stage1_cell_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage1_valid_q <= 1'b0;
+      round_robin_q  <= '0;
+      bubble_q       <= 1'b0;
+    end else begin
+      stage1_valid_q <= take;
+      if (take) begin
+        round_robin_q <= (int'(winner) == NUM_INPUT - 1) ? '0 : winner + 1'b1;
+      end
+      // A sop with eop and more than one cell is admitted and cut in one
+      // cell. Its release needs an operation slot of its own, so the next
+      // cycle takes nothing.
+      bubble_q <= take && head_fields.sop && head_fields.eop
+          && (head_fields.length > LEN_W'(CELL_BYTES)) && !soft_reset_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      stage1_input_q <= INPUT_W'(winner);
+      stage1_cell_q  <= head_fields;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: classification
+  // ---------------------------------------------------------------------------
+
+  phase_e                     phase_q         [NUM_INPUT];
+  logic                       skip_credit_q   [NUM_INPUT];
+  logic     [     PORT_W-1:0] packet_port_q   [NUM_INPUT];
+  logic     [     PRIO_W-1:0] packet_prio_q   [NUM_INPUT];
+  logic     [      LEN_W-1:0] packet_length_q [NUM_INPUT];
+  logic     [    CELLS_W-1:0] packet_cells_q  [NUM_INPUT];
+  logic     [    CELLS_W-1:0] seen_q          [NUM_INPUT];
+  logic                       stored_q        [NUM_INPUT];
+
+  logic     [INPUT_IDX_W-1:0] in1;
+  fields_t                    cell1;
+  logic                       enabled;
+  logic                       length_bad;
+  logic                       index_bad;
+  logic     [    CELLS_W-1:0] cells1;
+  phase_e                     phase1;
+  logic     [    CELLS_W-1:0] packet_cells1;
+  logic     [    CELLS_W-1:0] seen1;
+  logic     [    CELLS_W-1:0] position1;
+  logic                       beyond1;
+  outcome_t                   stored_outcome;
+  outcome_t                   dropped_outcome;
+  next_t                      stored_next;
+  next_t                      dropped_next;
+  next_t                      next1;
+  logic                       packet_stored1;
+
+  assign in1 = input_index(stage1_input_q);
+  assign cell1 = stage1_cell_q;
+  assign enabled = input_enable_i[stage1_input_q];
+  assign length_bad = (cell1.length < LEN_W'(MIN_LEN)) || (cell1.length > LEN_W'(CFG.max_len));
+  assign index_bad = (int'(cell1.port) >= int'(CFG.num_port))
+      || (int'(cell1.prio) >= int'(CFG.num_prio));
+  assign cells1 = cells_of(cell1.length);
+  assign phase1 = phase_q[in1];
+  assign packet_cells1 = packet_cells_q[in1];
+  assign seen1 = seen_q[in1];
+  assign position1 = seen1 + 1'b1;
+  assign beyond1 = (seen1 >= packet_cells1);
+
+  // A cell between packets, or skipped up to the next sop
+  function automatic void between_packets(
+      input logic sop, input logic eop, input logic enable, input logic bad_length,
+      input logic bad_index, input logic [CELLS_W-1:0] cells, input logic skipping,
+      input logic skip_credit, output outcome_t outcome, output next_t next);
+    outcome = '0;
+    outcome.action = ACT_DISCARD;
+    outcome.event_kind = IEV_NONE;
+    outcome.malformed = MAL_NONE;
+    next = '0;
+    next.phase = PH_IDLE;
+    if (sop) begin
+      if (!enable) begin
+        outcome.event_kind = IEV_DISABLED;
+      end else if (bad_length || bad_index) begin
+        outcome.event_kind = IEV_MALFORMED;
+        outcome.malformed = bad_length ? MAL_LENGTH : MAL_INDEX;
+        outcome.credit_back = 1'b1;
+        next.phase = eop ? PH_IDLE : PH_DROP_MALFORMED;
+      end else begin
+        outcome.action = ACT_ADMIT;
+        outcome.append = eop || (cells == CELLS_W'(1));
+        outcome.bad = !(eop && (cells == CELLS_W'(1)));
+        outcome.append_cells = CELLS_W'(1);
+        if (eop && (cells != CELLS_W'(1))) begin
+          outcome.malformed = MAL_CUT;
+          outcome.release_rest = 1'b1;
+          outcome.release_cells = cells - 1'b1;
+        end else if (!eop && (cells == CELLS_W'(1))) begin
+          outcome.malformed = MAL_LONG;
+        end
+        // A one-cell packet without eop stays in PH_PACKET past its length,
+        // where the next cell learns whether it was stored.
+        next.phase = eop ? PH_IDLE : PH_PACKET;
+        next.start = 1'b1;
+      end
+    end else if (skipping) begin
+      outcome.credit_back = skip_credit;
+      next.phase = PH_SKIP;
+      next.skip_credit = skip_credit;
+    end else if (!enable) begin
+      outcome.event_kind = IEV_DISABLED;
+    end else begin
+      outcome.event_kind  = IEV_MALFORMED;
+      outcome.malformed   = MAL_NO_SOP;
+      outcome.credit_back = 1'b1;
+    end
+  endfunction
+
+  // A cell inside a stored packet, before its last cell has passed
+  function automatic void inside_stored(
+      input logic sop, input logic eop, input logic [CELLS_W-1:0] cells,
+      input logic [CELLS_W-1:0] seen, input logic [CELLS_W-1:0] position, output outcome_t outcome,
+      output next_t next);
+    outcome = '0;
+    outcome.event_kind = IEV_NONE;
+    outcome.malformed = MAL_NONE;
+    next = '0;
+    next.phase = PH_IDLE;
+    if (sop) begin
+      outcome.action = ACT_DISCARD;
+      outcome.event_kind = IEV_MALFORMED;
+      outcome.malformed = MAL_SOP_INSIDE;
+      outcome.credit_back = 1'b1;
+      outcome.append = 1'b1;
+      outcome.bad = 1'b1;
+      outcome.append_cells = seen;
+      outcome.release_rest = 1'b1;
+      outcome.release_cells = cells - seen;
+      next.phase = PH_SKIP;
+      next.skip_credit = 1'b1;
+    end else begin
+      outcome.action = ACT_STORE;
+      if (position == cells) begin
+        outcome.append = 1'b1;
+        outcome.append_cells = cells;
+        if (!eop) begin
+          outcome.event_kind = IEV_MALFORMED;
+          outcome.malformed = MAL_LONG;
+          outcome.bad = 1'b1;
+          next.phase = PH_SKIP;
+          next.skip_credit = 1'b1;
+        end
+      end else if (eop) begin
+        outcome.event_kind = IEV_MALFORMED;
+        outcome.malformed = MAL_CUT;
+        outcome.append = 1'b1;
+        outcome.bad = 1'b1;
+        outcome.append_cells = position;
+        outcome.release_rest = 1'b1;
+        outcome.release_cells = cells - position;
+      end else begin
+        next.phase   = PH_PACKET;
+        next.advance = 1'b1;
+      end
+    end
+  endfunction
+
+  // A cell inside a packet that was dropped at its sop
+  function automatic void inside_dropped(input logic sop, input logic eop, input phase_e phase,
+                                         input logic credit_back, output outcome_t outcome,
+                                         output next_t next);
+    outcome = '0;
+    outcome.action = ACT_DISCARD;
+    outcome.event_kind = IEV_NONE;
+    outcome.malformed = MAL_NONE;
+    next = '0;
+    if (sop) begin
+      outcome.event_kind = IEV_MALFORMED;
+      outcome.malformed = MAL_SOP_INSIDE;
+      outcome.credit_back = 1'b1;
+      next.phase = PH_SKIP;
+      next.skip_credit = 1'b1;
+    end else begin
+      outcome.credit_back = credit_back;
+      next.phase = eop ? PH_IDLE : phase;
+    end
+  endfunction
+
+  always_comb begin
+    case (phase1)
+      PH_SKIP: begin
+        between_packets(cell1.sop, cell1.eop, enabled, length_bad, index_bad, cells1, 1'b1,
+                        skip_credit_q[in1], stored_outcome, stored_next);
+        dropped_outcome = stored_outcome;
+        dropped_next = stored_next;
+      end
+      PH_PACKET: begin
+        if (beyond1) begin
+          between_packets(cell1.sop, cell1.eop, enabled, length_bad, index_bad, cells1, 1'b1, 1'b1,
+                          stored_outcome, stored_next);
+        end else begin
+          inside_stored(cell1.sop, cell1.eop, packet_cells1, seen1, position1, stored_outcome,
+                        stored_next);
+        end
+        inside_dropped(cell1.sop, cell1.eop, PH_PACKET, 1'b0, dropped_outcome, dropped_next);
+      end
+      PH_DROP_MALFORMED: begin
+        inside_dropped(cell1.sop, cell1.eop, PH_DROP_MALFORMED, 1'b1, stored_outcome, stored_next);
+        dropped_outcome = stored_outcome;
+        dropped_next = stored_next;
+      end
+      default: begin
+        between_packets(cell1.sop, cell1.eop, enabled, length_bad, index_bad, cells1, 1'b0, 1'b0,
+                        stored_outcome, stored_next);
+        dropped_outcome = stored_outcome;
+        dropped_next = stored_next;
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2 register and the operation for the accounting
+  // ---------------------------------------------------------------------------
+
+  logic                       stage2_valid_q;
+  stage2_t                    stage2_q;
+  logic     [INPUT_IDX_W-1:0] in2;
+  outcome_t                   outcome2;
+  logic                       live2;
+  logic                       admit_op;
+  logic                       admitted;
+  logic                       stored2;
+  logic                       follow_q;
+  logic     [    CELLS_W-1:0] follow_cells_q;
+
+  assign in2 = input_index(stage2_q.input_idx);
+  assign outcome2 = (stage2_q.depends && !stored_q[in2]) ? stage2_q.dropped_outcome :
+      stage2_q.stored_outcome;
+  assign live2 = stage2_valid_q && !stage2_q.flush && !soft_reset_i;
+  assign admit_op = live2 && (outcome2.action == ACT_ADMIT);
+  assign admitted = admit_op && decision_i.admit;
+  assign stored2 = live2 && ((outcome2.action == ACT_STORE) || admitted);
+
+  // The stored status of the packet in stage 1 comes from the decision when
+  // its sop is in stage 2 now. Only the state update waits for it.
+  assign packet_stored1 = (admit_op && (in2 == in1)) ? decision_i.admit : stored_q[in1];
+  assign next1 = ((phase1 == PH_PACKET) && !packet_stored1) ? dropped_next : stored_next;
+
+  // A release targets the packet's priority, an admission the cell's. When
+  // stage 1 is empty after a cut sop, the snapshot is of that sop's target,
+  // for the release that follows it.
+  always_comb begin
+    snap_o.input_idx = stage1_input_q;
+    snap_o.prio = ((phase1 == PH_PACKET) && !beyond1) ? packet_prio_q[in1] : cell1.prio;
+    snap_o.cells = cells1;
+    if (!stage1_valid_q) begin
+      snap_o.input_idx = stage2_q.input_idx;
+      snap_o.prio = stage2_q.fields.prio;
+    end
+  end
+
+  assign op_admit_o = admit_op;
+  assign op_release_o = !soft_reset_i && (follow_q || (live2 && (outcome2.action != ACT_ADMIT)
+      && outcome2.release_rest));
+  assign release_cells_o = follow_q ? follow_cells_q : outcome2.release_cells;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage2_valid_q <= 1'b0;
+      follow_q <= 1'b0;
+    end else begin
+      stage2_valid_q <= stage1_valid_q;
+      follow_q <= admitted && outcome2.release_rest;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage2_q.flush <= soft_reset_i;
+    stage2_q.input_idx <= stage1_input_q;
+    stage2_q.fields <= cell1;
+    stage2_q.credit_input <= credit_mode_i[stage1_input_q];
+    stage2_q.depends <= (phase1 == PH_PACKET);
+    stage2_q.stored_outcome <= stored_outcome;
+    stage2_q.dropped_outcome <= dropped_outcome;
+    stage2_q.packet_port <= packet_port_q[in1];
+    stage2_q.packet_prio <= packet_prio_q[in1];
+    stage2_q.packet_length <= packet_length_q[in1];
+    follow_cells_q <= outcome2.release_cells;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-input packet state
+  // ---------------------------------------------------------------------------
+
+  logic [ADDR_W-1:0] ahead_q      [NUM_INPUT];
+  logic [ADDR_W-1:0] first_q      [NUM_INPUT];
+  logic [LOAD_W-1:0] load_count_q;
+  logic              load_take;
+
+  // Each input gets its first address from the free list after reset and
+  // after a soft reset, one input a cycle, while init_done is still low.
+  assign load_take   = !loaded_q && free_ready_i && !soft_reset_i;
+  assign free_take_o = stored2 || load_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_count_q <= '0;
+      loaded_q <= 1'b0;
+    end else if (soft_reset_i) begin
+      load_count_q <= '0;
+      loaded_q <= 1'b0;
+    end else if (load_take) begin
+      load_count_q <= load_count_q + 1'b1;
+      loaded_q <= (load_count_q == LOAD_W'(NUM_INPUT - 1));
+    end
+  end
+
+  for (genvar i = 0; i < NUM_INPUT; i++) begin : g_state
+    logic stage1_here;
+    logic stage2_here;
+
+    assign stage1_here = stage1_valid_q && (in1 == INPUT_IDX_W'(i));
+    assign stage2_here = (in2 == INPUT_IDX_W'(i));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        phase_q[i] <= PH_IDLE;
+        skip_credit_q[i] <= 1'b0;
+        stored_q[i] <= 1'b0;
+      end else if (soft_reset_i) begin
+        phase_q[i] <= PH_SKIP;
+        skip_credit_q[i] <= 1'b0;
+        stored_q[i] <= 1'b0;
+      end else begin
+        if (stage1_here) begin
+          phase_q[i] <= next1.phase;
+          skip_credit_q[i] <= next1.skip_credit;
+        end
+        if (admit_op && stage2_here) begin
+          stored_q[i] <= decision_i.admit;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (stage1_here && next1.start) begin
+        packet_port_q[i] <= cell1.port;
+        packet_prio_q[i] <= cell1.prio;
+        packet_length_q[i] <= cell1.length;
+        packet_cells_q[i] <= cells1;
+        seen_q[i] <= CELLS_W'(1);
+      end else if (stage1_here && next1.advance) begin
+        seen_q[i] <= position1;
+      end
+      if (admitted && stage2_here) begin
+        first_q[i] <= ahead_q[i];
+      end
+      if ((stored2 && stage2_here) || (load_take && (load_count_q == LOAD_W'(i)))) begin
+        ahead_q[i] <= free_addr_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2 outputs
+  // ---------------------------------------------------------------------------
+
+  logic            append_valid;
+  cs_bm_pkt_t      append;
+  logic            event_valid;
+  cs_bm_in_event_t in_event;
+  logic            err_valid;
+  cs_bm_err_t      err;
+  logic            credit_back;
+
+  always_comb begin
+    append = '0;
+    append.input_idx = stage2_q.input_idx;
+    append.cells = outcome2.append_cells;
+    append.bad = outcome2.bad;
+    if (outcome2.action == ACT_ADMIT) begin
+      append_valid  = admitted && outcome2.append;
+      append.port   = stage2_q.fields.port;
+      append.prio   = stage2_q.fields.prio;
+      append.first  = ahead_q[in2];
+      append.length = stage2_q.fields.length;
+    end else begin
+      append_valid  = live2 && outcome2.append;
+      append.port   = stage2_q.packet_port;
+      append.prio   = stage2_q.packet_prio;
+      append.first  = first_q[in2];
+      append.length = stage2_q.packet_length;
+    end
+  end
+
+  // An admitted sop that is also its packet's last cell can be cut or
+  // overlong at once, and then carries its malformed kind with IEV_ADMIT.
+  always_comb begin
+    in_event = '0;
+    in_event.input_idx = stage2_q.input_idx;
+    in_event.prio = stage2_q.fields.prio;
+    err = '0;
+    err.where = stage2_q.input_idx;
+    err.prio = stage2_q.fields.prio;
+    err.code = BERR_NONE;
+    if (outcome2.action == ACT_ADMIT) begin
+      event_valid = admit_op;
+      in_event.kind = decision_i.kind;
+      in_event.malformed = admitted ? outcome2.malformed : MAL_NONE;
+      if (admitted && (outcome2.malformed != MAL_NONE)) begin
+        err.code = BERR_MALFORMED;
+      end else if (admit_op && (decision_i.kind == IEV_HEADROOM)) begin
+        err.code = BERR_HEADROOM;
+      end else if (admit_op && (decision_i.kind == IEV_CREDIT)) begin
+        err.code = BERR_CREDIT;
+      end
+    end else begin
+      event_valid = live2 && (outcome2.event_kind != IEV_NONE);
+      in_event.kind = outcome2.event_kind;
+      in_event.malformed = outcome2.malformed;
+      if (live2 && (outcome2.malformed != MAL_NONE)) begin
+        err.code = BERR_MALFORMED;
+      end
+    end
+    err.malformed = in_event.malformed;
+    err_valid = (err.code != BERR_NONE);
+  end
+
+  assign credit_back = live2 && (outcome2.action == ACT_DISCARD) && outcome2.credit_back
+      && stage2_q.credit_input && (int'(stage2_q.fields.prio) < int'(CFG.num_prio));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enq_rsp_valid_o <= 1'b0;
+      link_wr_valid_o <= 1'b0;
+      append_valid_o <= 1'b0;
+      in_event_valid_o <= 1'b0;
+      err_valid_o <= 1'b0;
+      credit_ret_valid_o <= 1'b0;
+    end else begin
+      enq_rsp_valid_o <= stage2_valid_q;
+      link_wr_valid_o <= stored2;
+      append_valid_o <= append_valid;
+      in_event_valid_o <= event_valid;
+      err_valid_o <= err_valid;
+      credit_ret_valid_o <= credit_back;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    enq_rsp_o.input_idx <= stage2_q.input_idx;
+    enq_rsp_o.addr <= stored2 ? ahead_q[in2] : '0;
+    enq_rsp_o.drop <= !stored2;
+    link_wr_o.addr <= ahead_q[in2];
+    link_wr_o.next <= free_addr_i;
+    append_o <= append;
+    in_event_o <= in_event;
+    err_o <= err;
+    credit_ret_o.input_idx <= stage2_q.input_idx;
+    credit_ret_o.prio <= stage2_q.fields.prio;
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  if (NUM_INPUT > NUM_INPUT_MAX || DEPTH < 1) begin : g_size_check
+    $error("cs_bm_ingress: num_input or in_depth out of range");
+  end
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); controls_known_a :
+  assert property (!$isunknown({cell_valid_i, init_done_i, soft_reset_i}))
+  else $error("ingress control unknown");
+
+  one_take_a :
+  assert property ($onehot0(pop))
+  else $error("more than one fields taken");
+
+  no_take_before_init_a :
+  assert property (take |-> init_done_i && loaded_q)
+  else $error("fields taken before init_done");
+
+  answer_follows_take_a :
+  assert property (take |-> ##3 enq_rsp_valid_o && enq_rsp_o.input_idx == $past(
+      INPUT_W'(winner), 3
+  ))
+  else $error("fields taken without its answer three cycles later");
+
+  answer_has_take_a :
+  assert property (enq_rsp_valid_o |-> $past(take, 3))
+  else $error("answer without a taken fields");
+
+  address_available_a :
+  assert property (free_take_o |-> free_ready_i)
+  else $error("address taken from an empty free list");
+
+  stored_after_load_a :
+  assert property (stored2 |-> loaded_q)
+  else $error("fields stored before every input holds an address");
+
+  follow_slot_free_a :
+  assert property (follow_q |-> !stage2_valid_q)
+  else $error("release of a cut sop met a fields in stage 2");
+
+  for (genvar i = 0; i < NUM_INPUT; i++) begin : g_credit_check
+    // Credits held by the sender: a credit pulsed in cycle k can be spent
+    // from cycle k+1 on.
+    logic [CREDIT_W:0] outstanding_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        outstanding_q <= '0;
+      end else begin
+        outstanding_q <= outstanding_q + (CREDIT_W + 1)'(cell_credit_o[i])
+            - (CREDIT_W + 1)'(cell_valid_i[i]);
+      end
+    end
+
+    transfer_without_credit_a :
+    assert property (cell_valid_i[i] |-> outstanding_q != '0)
+    else $error("input %0d sent a fields without a credit", i);
+
+    queue_overflow_a :
+    assert property (cell_valid_i[i] && full[i] |-> pop[i])
+    else $error("input %0d fields queue overflow", i);
+
+    credits_conserved_a :
+    assert property (g_queue[i].granted_q |-> (CREDIT_W + 1)'(g_queue[i].owed_q)
+        + (CREDIT_W + 1)'(cell_credit_o[i]) + outstanding_q + (CREDIT_W + 1)'(stored[i])
+        == (CREDIT_W + 1)'(DEPTH))
+    else $error("input %0d credits not conserved", i);
+  end
+`endif
+
+endmodule
