@@ -95,6 +95,86 @@ module cs_bm_top
   assign init_done_o = init_done;
 
   // Ingress, accounting and free list
+  logic                                       free_ready;
+  logic                [ADDR_W-1:0]           free_addr;
+  logic                                       free_take;
+  cs_bm_admit_t                               account_snap;
+  logic                                       account_admit;
+  logic                                       account_release;
+  logic                [CELLS_W-1:0]          account_release_cells;
+  cs_bm_decision_t                            account_decision;
+
+  cs_bm_ingress #(
+      .CFG      (CFG),
+      .cell_t   (cell_t),
+      .enq_rsp_t(enq_rsp_t)
+  ) u_ingress (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .soft_reset_i      (soft_reset),
+      .init_done_i       (init_done),
+      .input_enable_i    (input_enable),
+      .credit_mode_i     (conf.credit_mode),
+      .cell_valid_i      (cell_valid_i),
+      .cell_i            (cell_i),
+      .cell_credit_o     (cell_credit_o),
+      .enq_rsp_valid_o   (enq_rsp_valid_o),
+      .enq_rsp_o         (enq_rsp_o),
+      .free_ready_i      (free_ready),
+      .free_addr_i       (free_addr),
+      .free_take_o       (free_take),
+      .snap_o            (account_snap),
+      .op_admit_o        (account_admit),
+      .op_release_o      (account_release),
+      .release_cells_o   (account_release_cells),
+      .decision_i        (account_decision),
+      .link_wr_valid_o   (link_wr_valid),
+      .link_wr_o         (link_wr),
+      .append_valid_o    (append_valid),
+      .append_o          (append),
+      .in_event_valid_o  (in_event_valid),
+      .in_event_o        (in_event),
+      .credit_ret_valid_o(credit_ret_valid),
+      .credit_ret_o      (credit_ret),
+      .err_valid_o       (ingress_err_valid),
+      .err_o             (ingress_err)
+  );
+
+  cs_bm_account #(
+      .CFG(CFG)
+  ) u_account (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .soft_reset_i   (soft_reset),
+      .conf_i         (conf),
+      .snap_i         (account_snap),
+      .op_admit_i     (account_admit),
+      .op_release_i   (account_release),
+      .release_cells_i(account_release_cells),
+      .decision_o     (account_decision),
+      .free_valid_i   (free_valid),
+      .free_input_i   (free.input_idx),
+      .free_prio_i    (free.prio),
+      .occ_o          (occ),
+      .xoff_o         (xoff)
+  );
+
+  cs_bm_freelist #(
+      .CFG(CFG)
+  ) u_freelist (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .soft_reset_i(soft_reset),
+      .ready_o     (free_ready),
+      .addr_o      (free_addr),
+      .take_i      (free_take),
+      .free_valid_i(free_valid),
+      .free_addr_i (free.addr),
+      .err_valid_o (free_err_valid),
+      .err_o       (free_err),
+      .sbe_o       (free_sbe)
+  );
+
 
   // Queues and egress
 
