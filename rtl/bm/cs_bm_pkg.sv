@@ -323,4 +323,26 @@ package cs_bm_pkg;
     BST_BAD_CMD   = 8'd7
   } cs_bm_status_e;
 
+  // ---------------------------------------------------------------------------
+  // Queues and egress
+  // ---------------------------------------------------------------------------
+
+  // Walk state of one port, for the scheduler. While sop is set, the loaded
+  // packet has not sent its sop and is still the head of its queue.
+  typedef struct packed {
+    logic              loaded;
+    logic              sop;
+    logic [PRIO_W-1:0] prio;
+    logic              ready;
+  } cs_bm_walk_t;
+
+  // The scheduler's decision for one port, used in the cycle the port steps.
+  // best is the highest queue that may start, leaving out the loaded one.
+  typedef struct packed {
+    logic              send;
+    logic              best_valid;
+    logic [PRIO_W-1:0] best_prio;
+    logic              loaded_paused;
+  } cs_bm_pick_t;
+
 endpackage
