@@ -8,6 +8,7 @@ rtl/bm/cs_bm_freelist.sv
 rtl/bm/cs_bm_account.sv
 rtl/bm/cs_bm_ingress.sv
 rtl/bm/cs_bm_queue.sv
+rtl/bm/cs_bm_pause.sv
 rtl/bm/cs_bm_egress.sv
 rtl/bm/cs_bm_linkfc.sv
 rtl/bm/cs_bm_csr.sv

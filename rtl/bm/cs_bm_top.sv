@@ -97,6 +97,61 @@ module cs_bm_top
   // Ingress, accounting and free list
 
   // Queues and egress
+  logic        [ NUM_PORT_MAX-1:0] walk_step;
+  cs_bm_pick_t [ NUM_PORT_MAX-1:0] walk_pick;
+  cs_bm_walk_t [ NUM_PORT_MAX-1:0] walk;
+  logic        [NUM_QUEUE_MAX-1:0] queue_ready;
+  cs_bm_deq_t                      step_cell;
+  logic        [      INPUT_W-1:0] step_cell_input;
+  cs_bm_deq_t                      deq;
+
+  cs_bm_queue #(
+      .CFG(CFG)
+  ) u_queue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .soft_reset_i     (soft_reset),
+      .link_wr_valid_i  (link_wr_valid),
+      .link_wr_i        (link_wr),
+      .append_valid_i   (append_valid),
+      .append_i         (append),
+      .step_i           (walk_step),
+      .pick_i           (walk_pick),
+      .walk_o           (walk),
+      .queue_ready_o    (queue_ready),
+      .cell_o           (step_cell),
+      .cell_input_o     (step_cell_input),
+      .queue_status_o   (queue_status),
+      .queue_err_valid_o(queue_err_valid),
+      .queue_err_o      (queue_err),
+      .queue_sbe_o      (queue_sbe)
+  );
+
+  cs_bm_egress #(
+      .CFG(CFG)
+  ) u_egress (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .soft_reset_i  (soft_reset),
+      .init_done_i   (init_done),
+      .quantum_i     (conf.port_quantum_ns),
+      .port_credit_i (port_credit_i),
+      .pfc_rx_valid_i(pfc_rx_valid_i),
+      .pfc_rx_i      (pfc_rx_i),
+      .t_ns_i        (t_ns_i),
+      .queue_ready_i (queue_ready),
+      .walk_i        (walk),
+      .step_o        (walk_step),
+      .pick_o        (walk_pick),
+      .cell_i        (step_cell),
+      .cell_input_i  (step_cell_input),
+      .deq_valid_o   (deq_valid_o),
+      .deq_o         (deq),
+      .free_valid_o  (free_valid),
+      .free_o        (free)
+  );
+
+  assign deq_o = deq_t'(deq);
 
   // Link flow control
 
