@@ -10,6 +10,12 @@ rtl/bm/cs_bm_ingress.sv
 rtl/bm/cs_bm_queue.sv
 rtl/bm/cs_bm_egress.sv
 rtl/bm/cs_bm_linkfc.sv
+rtl/bm/cs_bm_csr_counter.sv
+rtl/bm/cs_bm_csr_axi.sv
+rtl/bm/cs_bm_csr_cmd.sv
+rtl/bm/cs_bm_csr_config.sv
+rtl/bm/cs_bm_csr_stats.sv
+rtl/bm/cs_bm_csr_log.sv
 rtl/bm/cs_bm_csr.sv
 rtl/bm/cs_bm_top.sv
 rtl/bm/cs_bm_top_layout.sv

@@ -99,7 +99,70 @@ module cs_bm_top
   // Queues and egress
 
   // Link flow control
+  cs_bm_linkfc #(
+      .CFG(CFG)
+  ) u_linkfc (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .soft_reset_i      (soft_reset),
+      .conf_i            (conf),
+      .input_enable_i    (input_enable),
+      .t_ns_i            (t_ns_i),
+      .xoff_i            (xoff),
+      .free_valid_i      (free_valid),
+      .free_i            (free),
+      .credit_ret_valid_i(credit_ret_valid),
+      .credit_ret_i      (credit_ret),
+      .pfc_tx_valid_o    (pfc_tx_valid_o),
+      .pfc_tx_o          (pfc_tx_o),
+      .pfc_tx_ready_i    (pfc_tx_ready_i),
+      .credit_tx_valid_o (credit_tx_valid_o),
+      .credit_tx_o       (credit_tx_o),
+      .credit_tx_ready_i (credit_tx_ready_i)
+  );
 
   // Control and status
+  cs_bm_csr #(
+      .CFG   (CFG),
+      .AXI_AW(AXI_AW)
+  ) u_csr (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .s_axi_awvalid_i    (s_axi_awvalid_i),
+      .s_axi_awready_o    (s_axi_awready_o),
+      .s_axi_awaddr_i     (s_axi_awaddr_i),
+      .s_axi_wvalid_i     (s_axi_wvalid_i),
+      .s_axi_wready_o     (s_axi_wready_o),
+      .s_axi_wdata_i      (s_axi_wdata_i),
+      .s_axi_wstrb_i      (s_axi_wstrb_i),
+      .s_axi_bvalid_o     (s_axi_bvalid_o),
+      .s_axi_bready_i     (s_axi_bready_i),
+      .s_axi_bresp_o      (s_axi_bresp_o),
+      .s_axi_arvalid_i    (s_axi_arvalid_i),
+      .s_axi_arready_o    (s_axi_arready_o),
+      .s_axi_araddr_i     (s_axi_araddr_i),
+      .s_axi_rvalid_o     (s_axi_rvalid_o),
+      .s_axi_rready_i     (s_axi_rready_i),
+      .s_axi_rdata_o      (s_axi_rdata_o),
+      .s_axi_rresp_o      (s_axi_rresp_o),
+      .irq_o              (irq_o),
+      .soft_reset_o       (soft_reset),
+      .init_done_o        (init_done),
+      .conf_o             (conf),
+      .input_enable_o     (input_enable),
+      .xoff_i             (xoff),
+      .occ_i              (occ),
+      .queue_status_i     (queue_status),
+      .in_event_valid_i   (in_event_valid),
+      .in_event_i         (in_event),
+      .ingress_err_valid_i(ingress_err_valid),
+      .ingress_err_i      (ingress_err),
+      .free_err_valid_i   (free_err_valid),
+      .free_err_i         (free_err),
+      .free_sbe_i         (free_sbe),
+      .queue_err_valid_i  (queue_err_valid),
+      .queue_err_i        (queue_err),
+      .queue_sbe_i        (queue_sbe)
+  );
 
 endmodule
