@@ -427,8 +427,11 @@ module cs_bm_account
         && (free_prio_i == target_prio_q);
     free_record.input_idx = free_input_i;
     free_record.prio = free_prio_i;
-    free_record.from_hdr = (free_hdr_base != 0);
-    free_record.from_shared = (free_hdr_base == 0) && (free_shared_base != 0);
+    // A free on the target of this cycle's admission is released after it,
+    // as the decision did not count the free.
+    free_record.from_hdr = (free_hdr_base != 0) || (free_record.same && to_hdr);
+    free_record.from_shared = !free_record.from_hdr
+        && ((free_shared_base != 0) || (free_record.same && to_shared));
     free_record.occ = COUNT_W'(free_occ_base);
     free_record.shared = COUNT_W'(free_shared_base);
     free_record.hdr = COUNT_W'(free_hdr_base);
