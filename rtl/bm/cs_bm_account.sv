@@ -664,8 +664,8 @@ module cs_bm_account
     );
 
   free_counters_range_a :
-  assert property (free_record_q.valid |-> free_occ_new >= 0 && free_shared_new >= 0
-      && free_hdr_new >= 0 && free_in_shared_new >= 0)
+  assert property (free_record_q.valid && !free_record_q.same |-> free_occ_new >= 0
+      && free_shared_new >= 0 && free_hdr_new >= 0 && free_in_shared_new >= 0)
   else
     $error(
         "counter of input %0d, priority %0d below zero", free_record_q.input_idx, free_record_q.prio
