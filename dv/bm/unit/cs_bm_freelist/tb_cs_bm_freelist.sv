@@ -1,7 +1,6 @@
 // Unit test of cs_bm_freelist at the formal size and at a size with macros.
-module tb_cs_bm_freelist
+module tb_cs_bm_freelist;
   import cs_bm_pkg::*;
-;
 
   localparam int CONFIGS = 2;
   localparam int CYCLES_PER_PHASE = 30000;
@@ -25,14 +24,14 @@ module tb_cs_bm_freelist
   logic run;
   int   seed;
 
-  int   errors        [CONFIGS];
-  int   takes         [CONFIGS];
-  int   frees         [CONFIGS];
-  int   sbes          [CONFIGS];
-  int   dbes          [CONFIGS];
-  int   drains        [CONFIGS];
-  int   soft_resets   [CONFIGS];
-  int   delay_hits    [CONFIGS];
+  int   errors     [CONFIGS];
+  int   takes      [CONFIGS];
+  int   frees      [CONFIGS];
+  int   sbes       [CONFIGS];
+  int   dbes       [CONFIGS];
+  int   drains     [CONFIGS];
+  int   soft_resets[CONFIGS];
+  int   delay_hits [CONFIGS];
 
   initial begin
     clk = 1'b0;

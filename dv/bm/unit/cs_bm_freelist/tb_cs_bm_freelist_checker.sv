@@ -29,16 +29,16 @@ module tb_cs_bm_freelist_checker
     int freed;
   } entry_t;
 
-  logic                   soft_reset;
-  logic                   ready;
-  logic [     ADDR_W-1:0] addr;
-  logic                   take;
-  logic                   free_valid;
-  logic [     ADDR_W-1:0] free_addr;
-  logic                   err_valid;
-  cs_bm_err_t             err;
-  logic                   sbe;
-  logic [FREE_WORD_W-1:0] flip_mask;
+  logic                         soft_reset;
+  logic                         ready;
+  logic       [     ADDR_W-1:0] addr;
+  logic                         take;
+  logic                         free_valid;
+  logic       [     ADDR_W-1:0] free_addr;
+  logic                         err_valid;
+  cs_bm_err_t                   err;
+  logic                         sbe;
+  logic       [FREE_WORD_W-1:0] flip_mask;
 
   cs_bm_freelist #(
       .CFG(CFG)
@@ -65,18 +65,18 @@ module tb_cs_bm_freelist_checker
   // Model
   int     cycle;
   int     fresh_next;
-  bit     in_use       [NUM_CELL];
-  int     in_use_list  [$];
-  entry_t waiting      [$];
-  int     slot_addr    [NUM_CELL];
+  bit     in_use           [NUM_CELL];
+  int     in_use_list      [       $];
+  entry_t waiting          [       $];
+  int     slot_addr        [NUM_CELL];
   int     writes;
-  int     lost_slots   [$];
+  int     lost_slots       [       $];
   int     sbe_expected;
   int     holes_allowed;
   bit     draining;
   int     drain_stage;
   int     drain_left;
-  int     drained       [$];
+  int     drained          [       $];
   int     taken_in_drain;
   int     lost_since_reset;
   int     take_percent;
@@ -121,8 +121,13 @@ module tb_cs_bm_freelist_checker
         expected = lost_slots.pop_front();
         if (err.code != BERR_FREE_DBE || int'(err.addr) != expected || err.count != COUNT_W'(1))
         begin
-          fail($sformatf("error code %0d slot %0d count %0d, expected slot %0d", err.code,
-                         err.addr, err.count, expected));
+          fail($sformatf(
+               "error code %0d slot %0d count %0d, expected slot %0d",
+               err.code,
+               err.addr,
+               err.count,
+               expected
+               ));
         end
         dbe_o++;
       end
@@ -150,8 +155,8 @@ module tb_cs_bm_freelist_checker
       end else begin
         expected = waiting[0].addr;
         if (waiting[0].freed + DELAY > cycle) begin
-          fail($sformatf("address %0d ready %0d cycles after its free", expected,
-                         cycle - waiting[0].freed));
+          fail($sformatf(
+               "address %0d ready %0d cycles after its free", expected, cycle - waiting[0].freed));
         end else if (waiting[0].freed + DELAY == cycle) begin
           delay_hits_o++;
         end
@@ -199,9 +204,10 @@ module tb_cs_bm_freelist_checker
     if (phase_left > 0) phase_left--;
 
     // Free an address taken in an earlier cycle
-    if (in_use_list.size() > 0 && ((draining && drain_stage == 0) || (!draining
-        && chance(free_percent)))) begin
-      index = $urandom_range(in_use_list.size() - 1);
+    if (in_use_list.size() > 0 && ((draining && drain_stage == 0) || (!draining && chance(
+            free_percent
+        )))) begin
+      index  = $urandom_range(in_use_list.size() - 1);
       chosen = in_use_list[index];
       in_use_list.delete(index);
       in_use[chosen] = 0;
@@ -216,7 +222,7 @@ module tb_cs_bm_freelist_checker
 
     // Take while not draining, then take everything back at the end of a drain
     if (ready && ((!draining && chance(take_percent)) || (draining && drain_stage == 2))) begin
-      take = 1'b1;
+      take   = 1'b1;
       chosen = int'(addr);
       if (chosen >= NUM_CELL) begin
         fail($sformatf("address %0d out of range", chosen));
@@ -240,8 +246,9 @@ module tb_cs_bm_freelist_checker
         else drain_stage = 2;
       end else if (drain_stage == 2 && !take && !ready && !eligible()) begin
         if (taken_in_drain != NUM_CELL - lost_since_reset) begin
-          fail($sformatf("drain took %0d addresses, expected %0d", taken_in_drain,
-                         NUM_CELL - lost_since_reset));
+          fail($sformatf(
+               "drain took %0d addresses, expected %0d", taken_in_drain, NUM_CELL - lost_since_reset
+               ));
         end
         drains_o++;
         draining = 0;
@@ -305,7 +312,7 @@ module tb_cs_bm_freelist_checker
         flip_mask = '0;
         clear_model();
         sbe_expected = 0;
-        phase_left = 0;
+        phase_left   = 0;
       end else if (run_i) begin
         step();
       end else begin
