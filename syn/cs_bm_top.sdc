@@ -1,0 +1,34 @@
+# Buffer manager constraints, in the ASAP7 kit's units (ps, fF)
+
+set clock_port clk_i
+set reset_port rst_ni
+set clock_period 2500
+
+# Port budgets
+set input_delay_max 500
+set input_delay_min 50
+set output_delay_max 500
+set output_delay_min 0
+set port_driver BUFx2_ASAP7_75t_R
+set port_load 4.0
+
+create_clock -name clk -period $clock_period [get_ports $clock_port]
+
+set data_inputs [delete_from_list [all_inputs] [get_ports [list $clock_port $reset_port]]]
+
+set_input_delay -max $input_delay_max -clock clk $data_inputs
+set_input_delay -min $input_delay_min -clock clk $data_inputs
+set_output_delay -max $output_delay_max -clock clk [all_outputs]
+set_output_delay -min $output_delay_min -clock clk [all_outputs]
+
+set_driving_cell -lib_cell $port_driver -pin Y $data_inputs
+set_load $port_load [all_outputs]
+
+# Reset
+set_input_delay -max $input_delay_max -clock clk [get_ports $reset_port]
+set_input_delay -min $input_delay_min -clock clk [get_ports $reset_port]
+
+# Until placement builds a tree for it, the reset is one unbuffered net on
+# every flop of the block, so recovery and removal at the asynchronous pins
+# are timed only in layout. The reset's paths into data pins stay timed here.
+set_false_path -from [get_ports $reset_port] -to [all_registers -async_pins]
