@@ -195,7 +195,7 @@ module cs_bm_csr_config
   logic                             xon_bad_q;
   logic                             headroom_low_q;
   logic         [    NUM_CHECK-2:0] checks_q;
-  logic         [      COUNT_W-1:0] shared_size_q;
+  logic signed  [          SUM_W:0] shared_size_q;
   logic         [NUM_INPUT_MAX-1:0] changed_q;
   logic         [NUM_INPUT_MAX-1:0] changed;
   logic         [NUM_INPUT_MAX-1:0] holding;
@@ -418,8 +418,9 @@ module cs_bm_csr_config
     end
   end
 
-  // Scalar checks once the sum is complete. The threshold check compares
-  // T_H + sum with the pool total, so a sum past the total fails it as well.
+  // Scalar checks once the sum is complete. The shared pool size S is kept
+  // signed: a sum past the pool total makes it negative, so the threshold
+  // check and the pool use part of BUSY fail along with the pool check.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       checks_q      <= '0;
@@ -433,7 +434,7 @@ module cs_bm_csr_config
       checks_q[CHECK_HEADROOM] <= headroom_low_q;
       checks_q[CHECK_THRESHOLD] <= (SUM_W + 1)'(staged_q.t_h) + (SUM_W + 1)'(sum_q)
           > (SUM_W + 1)'(POOL_TOTAL) || staged_q.t_h_n > staged_q.t_h;
-      shared_size_q <= COUNT_W'(POOL_TOTAL - sum_q);
+      shared_size_q <= $signed({1'b0, POOL_TOTAL}) - $signed({1'b0, sum_q});
       changed_q <= changed;
     end
   end
@@ -449,7 +450,9 @@ module cs_bm_csr_config
     end
   end
 
-  assign busy_fail    = |(changed_q & holding) || occ_i.pool_use > shared_size_q;
+  assign busy_fail = |(changed_q & holding) || $signed(
+      (SUM_W + 1)'(occ_i.pool_use)
+  ) > shared_size_q;
   assign final_checks = {busy_fail, checks_q};
 
   if (NUM_CHECK != 6) begin : g_check_count
@@ -467,7 +470,7 @@ module cs_bm_csr_config
         apply_checks_q <= final_checks;
         if (final_checks == '0) begin
           active_q             <= staged_q;
-          active_q.shared_size <= shared_size_q;
+          active_q.shared_size <= COUNT_W'(shared_size_q);
         end
       end
     end
