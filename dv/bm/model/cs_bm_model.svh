@@ -1,0 +1,695 @@
+// Transaction model of the buffer manager. It takes the cells in the order of
+// their enq_rsp and the cells that leave on deq, and keeps the occupancy, the
+// queues, the counters, the error log and the credits owed. Admission follows
+// the block inside the window that the interface allows around a release.
+class cs_bm_model;
+
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     input_idx;
+    int unsigned     prio;
+  } release_t;
+
+  cs_bm_cfg_t cfg;
+  cs_bm_set staged;
+  cs_bm_set active;
+  cs_bm_acct acct;
+  bit [NUM_INPUT_MAX-1:0] enable;
+
+  // Inputs
+  cs_bm_in_state_e state[NUM_INPUT_MAX];
+  cs_bm_packet current[NUM_INPUT_MAX];
+  longint unsigned packet_serial;
+
+  // Queues
+  cs_bm_packet queue[NUM_QUEUE_MAX][$];
+  int unsigned queue_cells[NUM_QUEUE_MAX];
+  bit frozen[NUM_QUEUE_MAX];
+
+  // Egress
+  bit in_packet[NUM_PORT_MAX];
+  cs_bm_packet sending[NUM_PORT_MAX];
+  int unsigned sent_index[NUM_PORT_MAX];
+  longint unsigned last_eop[NUM_PORT_MAX];
+  cs_bm_pause_t pauses[NUM_QUEUE_MAX][$];
+  logic [ADDR_W-1:0] link_faults[$];
+  logic [ADDR_W-1:0] packet_faults[$];
+  longint unsigned t_ns_at[8];
+  bit check_priority;
+
+  // Releases that a later admission may or may not count
+  release_t pending[$];
+  int unsigned window_choice;
+  longint unsigned window_ambiguous;
+  longint unsigned window_guessed;
+
+  // Counters
+  longint unsigned admitted[NUM_QUEUE_MAX];
+  longint unsigned dropped[NUM_QUEUE_MAX];
+  longint unsigned headroom_ovf[NUM_INPUT_MAX];
+  longint unsigned credit_viol[NUM_INPUT_MAX];
+  longint unsigned malformed[NUM_INPUT_MAX];
+  longint unsigned disabled_drops[NUM_INPUT_MAX];
+  longint unsigned sbe_link;
+  longint unsigned sbe_pkt;
+  longint unsigned sbe_free;
+  longint unsigned dbe_link;
+  longint unsigned dbe_pkt;
+  longint unsigned dbe_free;
+  longint unsigned lost_cells;
+  cs_bm_log_entry_t log[$];
+  longint unsigned log_dropped;
+  logic [2:0] irq_status;
+  logic [2:0] irq_enable;
+
+  // Credits owed to a credit input, per input and priority
+  int owed[NUM_QUEUE_MAX];
+
+  // Totals for the tests
+  longint unsigned lossless_drops;
+  longint unsigned lossy_drops;
+  longint unsigned cells_stored;
+  longint unsigned cells_sent;
+  longint unsigned packets_sent;
+
+  function new(cs_bm_cfg_t cfg);
+    this.cfg = cfg;
+    staged = new(cfg);
+    active = new(cfg);
+    acct = new();
+    check_priority = 1;
+    reset();
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Reset and soft reset
+  // -------------------------------------------------------------------------
+
+  function void reset();
+    staged.reset_values();
+    active.reset_values();
+    enable = '0;
+    irq_status = '0;
+    irq_enable = '0;
+    for (int q = 0; q < NUM_QUEUE_MAX; q++) pauses[q].delete();
+    for (int p = 0; p < NUM_PORT_MAX; p++) last_eop[p] = 0;
+    packet_serial = 0;
+    lossless_drops = 0;
+    lossy_drops = 0;
+    cells_stored = 0;
+    cells_sent = 0;
+    packets_sent = 0;
+    window_choice = 0;
+    window_ambiguous = 0;
+    window_guessed = 0;
+    clear_state(IN_BETWEEN);
+  endfunction
+
+  // SOFT_RESET keeps both sets, the enables, the pauses and the port credits
+  function void soft_reset();
+    clear_state(IN_SKIP);
+  endfunction
+
+  function void clear_state(cs_bm_in_state_e input_state);
+    acct.clear();
+    acct.eval_all(active);
+    for (int i = 0; i < NUM_INPUT_MAX; i++) begin
+      state[i] = input_state;
+      current[i] = null;
+      headroom_ovf[i] = 0;
+      credit_viol[i] = 0;
+      malformed[i] = 0;
+      disabled_drops[i] = 0;
+      acct.changed[i] = 1;
+    end
+    for (int q = 0; q < NUM_QUEUE_MAX; q++) begin
+      queue[q].delete();
+      queue_cells[q] = 0;
+      frozen[q] = 0;
+      admitted[q] = 0;
+      dropped[q] = 0;
+      owed[q] = 0;
+    end
+    for (int p = 0; p < NUM_PORT_MAX; p++) begin
+      in_packet[p] = 0;
+      sending[p] = null;
+      sent_index[p] = 0;
+    end
+    link_faults.delete();
+    packet_faults.delete();
+    pending.delete();
+    sbe_link = 0;
+    sbe_pkt = 0;
+    sbe_free = 0;
+    dbe_link = 0;
+    dbe_pkt = 0;
+    dbe_free = 0;
+    lost_cells = 0;
+    log.delete();
+    log_dropped = 0;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Configuration
+  // -------------------------------------------------------------------------
+
+  // CONFIG_APPLY at the cycle of the switch: the check bits, and the set
+  // applied when they are clear
+  function logic [5:0] config_apply();
+    logic [5:0] bits = staged.static_checks();
+    int size = staged.shared_size();
+    for (int i = 0; i < cfg.num_input; i++) begin
+      if (!staged.input_changed(active, i)) continue;
+      if (enable[i]) bits[CHECK_BUSY] = 1;
+      for (int p = 0; p < cfg.num_prio; p++) if (acct.occ[8*i+p] != 0) bits[CHECK_BUSY] = 1;
+    end
+    if (acct.pool > size) bits[CHECK_BUSY] = 1;
+    if (bits == 0) begin
+      active = staged.copy();
+      acct.eval_all(active);
+      for (int i = 0; i < NUM_INPUT_MAX; i++) acct.changed[i] = 1;
+    end
+    return bits;
+  endfunction
+
+  static function cs_bm_status_e status_of(logic [5:0] bits);
+    for (int b = 0; b < 6; b++) if (bits[b]) return cs_bm_status_e'(b + 1);
+    return BST_OK;
+  endfunction
+
+  // Inputs whose enable rose get their credits with set
+  function logic [NUM_INPUT_MAX-1:0] set_enable(logic [NUM_INPUT_MAX-1:0] value);
+    logic [NUM_INPUT_MAX-1:0] rising;
+    value &= NUM_INPUT_MAX'((1 << cfg.num_input) - 1);
+    rising = value & ~enable;
+    enable = value;
+    return rising;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Cells
+  // -------------------------------------------------------------------------
+
+  function void log_error(cs_bm_err_e code, cs_bm_malformed_e kind, int unsigned where,
+                          int unsigned prio, bit prio_known, int unsigned count = 0,
+                          bit count_known = 0);
+    cs_bm_log_entry_t entry;
+    entry.code = code;
+    entry.kind = kind;
+    entry.where = where;
+    entry.prio = prio;
+    entry.prio_known = prio_known;
+    entry.count = count;
+    entry.count_known = count_known;
+    if (log.size() >= cfg.log_depth) begin
+      log_dropped++;
+      irq_status[1] = 1;
+    end else begin
+      log.push_back(entry);
+      irq_status[0] = 1;
+    end
+  endfunction
+
+  function void count_malformed(int unsigned i, cs_bm_malformed_e kind, int unsigned prio,
+                                bit prio_known);
+    malformed[i]++;
+    log_error(BERR_MALFORMED, kind, i, prio, prio_known);
+  endfunction
+
+  // A discarded cell of a credit input that was not a credit violation
+  function void discard_credit(int unsigned i, int unsigned prio);
+    if (active.credit_mode[i] && enable[i] && prio < cfg.num_prio) owed[8*i+prio]++;
+  endfunction
+
+  // The stored cells of input i's packet join their queue
+  function void append(int unsigned i, bit bad, longint unsigned cycle);
+    cs_bm_packet packet = current[i];
+    int unsigned q = 8 * packet.port + packet.prio;
+    packet.bad = bad;
+    packet.appended = cycle;
+    // The cells reserved and never stored go back
+    for (int c = packet.addrs.size(); c < packet.cells; c++)
+      acct.release_cell(active, i, packet.prio);
+    queue[q].push_back(packet);
+    queue_cells[q] += packet.addrs.size();
+    current[i] = null;
+  endfunction
+
+  // Admission of a sop, following the block within the window: releases
+  // pending from the last two cycles may count or not, and seen_drop picks
+  // among the outcomes that differ
+  function bit admit(int unsigned i, int unsigned p, int unsigned n, bit seen_drop);
+    cs_bm_acct trial[$];
+    cs_bm_decision_t decision[$];
+    int unsigned fits[$];
+    int unsigned chosen;
+    bit differ;
+    for (int m = 0; m <= pending.size(); m++) begin
+      cs_bm_acct a = acct.copy();
+      for (int r = 0; r < m; r++) a.release_cell(active, pending[r].input_idx, pending[r].prio);
+      decision.push_back(a.decide(active, i, p, n));
+      a.apply(active, i, p, n, decision[m]);
+      trial.push_back(a);
+      if (a.admitted(decision[m]) == !seen_drop) fits.push_back(m);
+    end
+    if (fits.size() == 0) begin
+      chosen = window_choice <= pending.size() ? window_choice : pending.size();
+    end else begin
+      chosen = fits[0];
+      foreach (fits[f]) if (fits[f] == window_choice) chosen = window_choice;
+      if (fits.size() < trial.size()) window_choice = chosen;
+      // Do the outcomes that fit leave different counters once every release is in?
+      differ = 0;
+      foreach (fits[f]) begin
+        cs_bm_acct x = trial[fits[f]].copy();
+        cs_bm_acct y = trial[chosen].copy();
+        for (int r = fits[f]; r < pending.size(); r++)
+          x.release_cell(active, pending[r].input_idx, pending[r].prio);
+        for (int r = chosen; r < pending.size(); r++)
+          y.release_cell(active, pending[r].input_idx, pending[r].prio);
+        if (!x.same(y)) differ = 1;
+      end
+      if (fits.size() < trial.size()) window_ambiguous++;
+      if (differ) window_guessed++;
+    end
+    acct = trial[chosen];
+    for (int r = 0; r < chosen; r++) void'(pending.pop_front());
+    return record_decision(i, p, decision[chosen]);
+  endfunction
+
+  function bit record_decision(int unsigned i, int unsigned p, cs_bm_decision_t d);
+    int unsigned k = 8 * i + p;
+    if (acct.admitted(d)) begin
+      admitted[k]++;
+      return 1;
+    end
+    dropped[k]++;
+    case (d.kind)
+      DROP_LOSSY: lossy_drops++;
+      DROP_HEADROOM: begin
+        lossless_drops++;
+        headroom_ovf[i]++;
+        log_error(BERR_HEADROOM, MAL_NONE, i, p, 1);
+      end
+      DROP_CREDIT: begin
+        credit_viol[i]++;
+        log_error(BERR_CREDIT, MAL_NONE, i, p, 1);
+      end
+      default: ;
+    endcase
+    return 0;
+  endfunction
+
+  // A taken cell as its enq_rsp shows it. Returns the drop flag the block
+  // must have given; seen_drop only chooses inside the admission window.
+  function bit take(cs_bm_cell_rec_t c, bit seen_drop, logic [ADDR_W-1:0] addr,
+                    longint unsigned cycle);
+    int unsigned i = c.input_idx;
+    int unsigned n;
+    cs_bm_packet packet;
+
+    // Cells of a packet in progress
+    if (state[i] == IN_STORED) begin
+      packet = current[i];
+      if (c.sop) begin
+        count_malformed(i, MAL_SOP_INSIDE, packet.prio, 1);
+        discard_credit(i, packet.prio);
+        append(i, 1, cycle);
+        state[i] = IN_SKIP;
+        return 1;
+      end
+      store(packet, addr);
+      if (c.eop) begin
+        if (packet.addrs.size() < packet.cells) count_malformed(i, MAL_CUT, packet.prio, 1);
+        append(i, packet.addrs.size() < packet.cells, cycle);
+        state[i] = IN_BETWEEN;
+      end else if (packet.addrs.size() == packet.cells) begin
+        count_malformed(i, MAL_LONG, packet.prio, 1);
+        append(i, 1, cycle);
+        state[i] = IN_SKIP;
+      end
+      return 0;
+    end
+    if (state[i] == IN_DROPPED) begin
+      if (c.sop) begin
+        count_malformed(i, MAL_SOP_INSIDE, c.prio, 1);
+        state[i] = IN_SKIP;
+      end else if (c.eop) state[i] = IN_BETWEEN;
+      return 1;
+    end
+
+    // Between packets, or discarding up to the next sop
+    if (!c.sop) begin
+      if (state[i] == IN_SKIP) discard_credit(i, c.prio);
+      else if (!enable[i]) disabled_drops[i]++;
+      else begin
+        count_malformed(i, MAL_NO_SOP, c.prio, 1);
+        discard_credit(i, c.prio);
+      end
+      return 1;
+    end
+    state[i] = IN_BETWEEN;
+    if (!enable[i]) begin
+      disabled_drops[i]++;
+      return 1;
+    end
+    if (c.length < MIN_LEN || c.length > cfg.max_len) begin
+      count_malformed(i, MAL_LENGTH, c.prio, 1);
+      discard_credit(i, c.prio);
+      return 1;
+    end
+    if (c.port >= cfg.num_port || c.prio >= cfg.num_prio) begin
+      count_malformed(i, MAL_INDEX, c.prio, 0);
+      discard_credit(i, c.prio < cfg.num_prio ? c.prio : 0);
+      return 1;
+    end
+    n = (c.length + CELL_BYTES - 1) / CELL_BYTES;
+    if (!admit(i, c.prio, n, seen_drop)) begin
+      state[i] = c.eop ? IN_BETWEEN : IN_DROPPED;
+      return 1;
+    end
+    packet = new();
+    packet.input_idx = i;
+    packet.prio = c.prio;
+    packet.port = c.port;
+    packet.length = c.length;
+    packet.cells = n;
+    packet.id = c.packet;
+    packet.bad = 0;
+    current[i] = packet;
+    state[i] = IN_STORED;
+    store(packet, addr);
+    if (c.eop) begin
+      if (n > 1) count_malformed(i, MAL_CUT, c.prio, 1);
+      append(i, n > 1, cycle);
+      state[i] = IN_BETWEEN;
+    end else if (n == 1) begin
+      count_malformed(i, MAL_LONG, c.prio, 1);
+      append(i, 1, cycle);
+      state[i] = IN_SKIP;
+    end
+    return 0;
+  endfunction
+
+  function void store(cs_bm_packet packet, logic [ADDR_W-1:0] addr);
+    packet.addrs.push_back(addr);
+    cells_stored++;
+  endfunction
+
+  // Releases older than the window are in every later decision
+  function void end_cycle(longint unsigned cycle);
+    while (pending.size() > 0 && pending[0].cycle + 1 <= cycle) begin
+      acct.release_cell(active, pending[0].input_idx, pending[0].prio);
+      void'(pending.pop_front());
+    end
+  endfunction
+
+  // Apply every release at once, for checks at rest
+  function void settle();
+    end_cycle(64'hFFFF_FFFF_FFFF_FFF0);
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Egress
+  // -------------------------------------------------------------------------
+
+  function void note_time(longint unsigned cycle, logic [63:0] t_ns);
+    t_ns_at[cycle%8] = t_ns;
+  endfunction
+
+  function longint unsigned time_at(longint unsigned cycle);
+    return t_ns_at[cycle%8];
+  endfunction
+
+  function void pfc_rx(int unsigned port, cs_bm_pfc_t frame, longint unsigned cycle,
+                       logic [63:0] t_ns);
+    for (int q = 0; q < cfg.num_prio; q++) begin
+      cs_bm_pause_t setting;
+      int unsigned index = 8 * port + q;
+      if (!frame.class_enable[q]) continue;
+      setting.cycle = cycle;
+      setting.end_ns = t_ns + longint'(frame.pause_time[q]) * active.port_quantum[port];
+      pauses[index].push_back(setting);
+      if (pauses[index].size() > 4) void'(pauses[index].pop_front());
+    end
+  endfunction
+
+  // Paused for certain at cycle d: set two or more cycles before and still running
+  function bit surely_paused(int unsigned q, longint unsigned d);
+    bit found = 0;
+    longint unsigned end_ns = 0;
+    for (int s = 0; s < pauses[q].size(); s++) begin
+      if (pauses[q][s].cycle + 2 <= d) begin
+        found = 1;
+        end_ns = pauses[q][s].end_ns;
+      end else if (pauses[q][s].cycle <= d) return 0;
+    end
+    return found && time_at(d) < end_ns;
+  endfunction
+
+  // Free for certain at cycle d: untouched for four cycles and run out by then
+  function bit surely_unpaused(int unsigned q, longint unsigned d);
+    if (d < 4) return 0;
+    for (int s = 0; s < pauses[q].size(); s++) if (pauses[q][s].cycle + 4 > d) return 0;
+    if (pauses[q].size() == 0) return 1;
+    return pauses[q][$].end_ns <= time_at(d - 4);
+  endfunction
+
+  // A cell on deq; returns 0 with an error when the model cannot place it
+  function bit deq(cs_bm_deq_t d, longint unsigned cycle, output cs_bm_packet packet,
+                   output int unsigned index);
+    int unsigned port = d.port;
+    int unsigned q = 8 * d.port + d.prio;
+    bit cut;
+    bit expect_eop;
+
+    packet = null;
+    index = 0;
+    if (port >= cfg.num_port || d.prio >= cfg.num_prio) begin
+      bm_error($sformatf("deq to port %0d priority %0d, out of range", port, d.prio));
+      return 0;
+    end
+    if (!in_packet[port]) begin
+      if (!d.sop) begin
+        bm_error($sformatf("deq on port %0d without sop outside a packet (addr %0d)", port, d.addr));
+        return 0;
+      end
+      if (queue[q].size() == 0) begin
+        bm_error($sformatf("deq of a packet from empty queue %0d (port %0d priority %0d, addr %0d)", q,
+                           port, d.prio, d.addr));
+        return 0;
+      end
+      if (frozen[q]) bm_error($sformatf("packet started on frozen queue %0d", q));
+      if (surely_paused(q, cycle))
+        bm_error($sformatf("packet started on queue %0d (port %0d priority %0d) while it is paused",
+                           q, port, d.prio));
+      if (check_priority) check_strict(port, d.prio, cycle);
+      in_packet[port] = 1;
+      sending[port] = queue[q][0];
+      sent_index[port] = 0;
+    end
+    packet = sending[port];
+    index = sent_index[port];
+    if (d.sop != (index == 0))
+      bm_error($sformatf("deq on port %0d: sop %0d at cell %0d of the packet", port, d.sop, index));
+    if (d.prio != packet.prio)
+      bm_error($sformatf("deq on port %0d: priority %0d inside a packet of priority %0d", port,
+                         d.prio, packet.prio));
+    if (d.addr != packet.addrs[index])
+      bm_error($sformatf("deq on port %0d priority %0d: address %0d, expected %0d (cell %0d of packet %0d from input %0d)",
+                         port, d.prio, d.addr, packet.addrs[index], index, packet.id, packet.input_idx));
+    if (d.sop && d.length != packet.length)
+      bm_error($sformatf("deq on port %0d: length %0d, expected %0d", port, d.length, packet.length));
+
+    // A failed cell link ends the packet here and freezes the queue
+    cut = 0;
+    foreach (link_faults[f]) if (link_faults[f] == packet.addrs[index]) begin
+      cut = 1;
+      link_faults.delete(f);
+      break;
+    end
+    expect_eop = cut || index + 1 == packet.addrs.size();
+    if (d.eop != expect_eop)
+      bm_error($sformatf("deq on port %0d: eop %0d at cell %0d of %0d%s", port, d.eop, index,
+                         packet.addrs.size(), cut ? " (cell link failed here)" : ""));
+    if (d.bad != (packet.bad || cut))
+      bm_error($sformatf("deq on port %0d: bad %0d, expected %0d", port, d.bad, packet.bad || cut));
+
+    pending.push_back('{cycle, packet.input_idx, packet.prio});
+    if (active.credit_mode[packet.input_idx]) owed[8*packet.input_idx+packet.prio]++;
+    queue_cells[8*packet.port+packet.prio]--;
+    cells_sent++;
+    sent_index[port]++;
+    if (cut) begin
+      freeze(8 * packet.port + packet.prio, 1, packet.addrs.size() - sent_index[port], BERR_LINK_DBE);
+      void'(queue[8*packet.port+packet.prio].pop_front());
+      in_packet[port] = 0;
+      last_eop[port] = cycle;
+    end else if (sent_index[port] == packet.addrs.size()) begin
+      void'(queue[8*packet.port+packet.prio].pop_front());
+      in_packet[port] = 0;
+      last_eop[port] = cycle;
+      packets_sent++;
+      // A failed packet link behind this packet freezes the queue before the next one
+      foreach (packet_faults[f]) if (packet_faults[f] == packet.addrs[0]) begin
+        packet_faults.delete(f);
+        freeze(8 * packet.port + packet.prio, 0, 0, BERR_PKT_DBE);
+        break;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Freeze queue q: the cells of its packets from index first on, and rest
+  // cells of a cut one, are lost and stay in the occupancy
+  function void freeze(int unsigned q, int unsigned first, int unsigned rest, cs_bm_err_e code);
+    int unsigned lost = rest;
+    for (int k = first; k < queue[q].size(); k++) lost += queue[q][k].addrs.size();
+    lost_cells += lost;
+    frozen[q] = 1;
+    irq_status[2] = 1;
+    if (code == BERR_LINK_DBE) dbe_link++;
+    else dbe_pkt++;
+    log_error(code, MAL_NONE, q / 8, q % 8, 1, lost, 1);
+  endfunction
+
+  // No higher queue of the port may have been eligible for certain
+  function void check_strict(int unsigned port, int unsigned prio, longint unsigned cycle);
+    longint unsigned reference = cycle;
+    if (last_eop[port] + 8 > cycle && last_eop[port] != 0) reference = last_eop[port];
+    for (int h = prio + 1; h < cfg.num_prio; h++) begin
+      int unsigned q = 8 * port + h;
+      if (queue[q].size() == 0 || frozen[q]) continue;
+      if (queue[q][0].appended + 6 > reference) continue;
+      if (link_faults.size() > 0 || packet_faults.size() > 0) continue;
+      if (!surely_unpaused(q, cycle)) continue;
+      bm_error($sformatf("port %0d started priority %0d while priority %0d held packet %0d, appended in cycle %0d (cycle %0d)",
+                         port, prio, h, queue[q][0].id, queue[q][0].appended, cycle));
+    end
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Memory errors
+  // -------------------------------------------------------------------------
+
+  function void free_fault();
+    dbe_free++;
+    lost_cells++;
+    log_error(BERR_FREE_DBE, MAL_NONE, 0, 0, 0);
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Registers
+  // -------------------------------------------------------------------------
+
+  function int unsigned queued_packets(int unsigned q);
+    return queue[q].size();
+  endfunction
+
+  function bit any_frozen();
+    foreach (frozen[q]) if (frozen[q]) return 1;
+    return 0;
+  endfunction
+
+  static function logic [31:0] saturate(longint unsigned value);
+    return value > 64'hFFFF_FFFF ? 32'hFFFF_FFFF : value[31:0];
+  endfunction
+
+  // The value a read of addr must return with the block at rest; known is
+  // clear for registers that the model does not predict
+  function logic [31:0] expect_read(logic [12:0] addr, output bit known);
+    int unsigned k;
+    bit valid;
+    logic [31:0] value;
+    known = 1;
+    k = (addr & 13'hFF) >> 2;
+    if (addr >= 13'h100 && addr < 13'h700) return staged.read(addr, valid);
+    if (addr >= 13'h900 && addr < 13'hF00) return active.read(addr - 13'h800, valid);
+    if (addr >= REG_ADMITTED && addr < REG_QUEUE_CELLS) begin
+      if (!active.in_range(k)) return 0;
+      case (addr & 13'h1F00)
+        REG_ADMITTED: return saturate(admitted[k]);
+        REG_DROPPED: return saturate(dropped[k]);
+        REG_XOFF_COUNT: return saturate(acct.xoff_count[k]);
+        REG_HEADROOM_PEAK: return acct.hdr_peak[k];
+        REG_OCCUPANCY: return acct.occ[k];
+        REG_SHARED_USE: return acct.shr[k];
+        REG_HEADROOM_USE: return acct.hdr[k];
+        default: ;
+      endcase
+    end
+    if (addr >= REG_QUEUE_CELLS && addr < REG_INPUT_SHARED) begin
+      if (k / 8 >= cfg.num_port || k % 8 >= cfg.num_prio) return 0;
+      // What a frozen queue still counts is not specified
+      known = !frozen[k];
+      return (addr & 13'h1F00) == REG_QUEUE_CELLS ? queue_cells[k] : queue[k].size();
+    end
+    if (addr >= REG_INPUT_SHARED && addr < REG_DISABLED_DROPS + 13'h20) begin
+      int unsigned i = (addr & 13'h3F) >> 2;
+      if (i >= cfg.num_input) return 0;
+      case (addr & 13'h1FC0)
+        REG_INPUT_SHARED: return acct.in_shared[i];
+        REG_HEADROOM_OVF: return saturate(headroom_ovf[i]);
+        REG_CREDIT_VIOL: return saturate(credit_viol[i]);
+        REG_MALFORMED: return saturate(malformed[i]);
+        REG_DISABLED_DROPS: return saturate(disabled_drops[i]);
+        default: ;
+      endcase
+      return 0;
+    end
+    case (addr)
+      REG_ID: return BM_ID;
+      REG_SIZES: return {8'd0, 8'(cfg.num_prio), 8'(cfg.num_port), 8'(cfg.num_input)};
+      REG_CELLS: return {8'd0, 8'(cfg.free_delay), 16'(cfg.num_cell)};
+      REG_STATUS: return {28'd0, any_frozen(), log.size() > 0, 1'b0, 1'b1};
+      REG_IRQ_STATUS: return 32'(irq_status);
+      REG_IRQ_ENABLE: return 32'(irq_enable);
+      REG_INPUT_ENABLE: return 32'(enable);
+      REG_SHARED_SIZE: return active.shared_size();
+      REG_POOL_USE: return acct.pool;
+      REG_FROZEN_LO: begin
+        for (int q = 0; q < 32; q++) value[q] = frozen[q];
+        return value;
+      end
+      REG_FROZEN_HI: begin
+        for (int q = 0; q < 32; q++) value[q] = frozen[32+q];
+        return value;
+      end
+      REG_LOG_LEVEL: return log.size();
+      REG_LOG_DROPPED: return saturate(log_dropped);
+      REG_SBE_LINK: return saturate(sbe_link);
+      REG_SBE_PKT: return saturate(sbe_pkt);
+      REG_SBE_FREE: return saturate(sbe_free);
+      REG_DBE_LINK: return saturate(dbe_link);
+      REG_DBE_PKT: return saturate(dbe_pkt);
+      REG_DBE_FREE: return saturate(dbe_free);
+      REG_LOST_CELLS: return saturate(lost_cells);
+      default: ;
+    endcase
+    known = 0;
+    return 0;
+  endfunction
+
+  // The oldest log entry as LOG_INFO shows it, with the mask of the fields
+  // that the model knows
+  function logic [31:0] log_info(output logic [31:0] mask, output logic [31:0] data,
+                                 output logic [31:0] data_mask);
+    cs_bm_log_entry_t e;
+    data = '0;
+    data_mask = '0;
+    if (log.size() == 0) begin
+      mask = 32'h8000_0000;
+      return '0;
+    end
+    e = log[0];
+    mask = 32'h8F07_0000;
+    if (e.code == BERR_MALFORMED) mask |= 32'h0070_0000;
+    if (e.prio_known) mask |= 32'h0000_7000;
+    if (e.count_known) begin
+      data = {2'b00, 14'(e.count), 16'd0};
+      data_mask = 32'h3FFF_0000;
+    end
+    return {1'b1, 3'b000, 4'(e.code), 1'b0, 3'(e.kind), 1'b0, 3'(e.where), 1'b0, 3'(e.prio), 12'd0};
+  endfunction
+
+endclass

@@ -1,0 +1,188 @@
+// Occupancy counters with admission, release and the XOFF state they drive
+typedef enum {
+  ADMIT_RESERVED,
+  ADMIT_SHARED,
+  ADMIT_HEADROOM,
+  ADMIT_CREDIT,
+  DROP_LOSSY,
+  DROP_HEADROOM,
+  DROP_CREDIT
+} cs_bm_admit_e;
+
+typedef struct {
+  cs_bm_admit_e kind;
+  int reserved;
+  int rest;
+} cs_bm_decision_t;
+
+class cs_bm_acct;
+
+  int occ[NUM_QUEUE_MAX];
+  int shr[NUM_QUEUE_MAX];
+  int hdr[NUM_QUEUE_MAX];
+  int in_shared[NUM_INPUT_MAX];
+  int pool;
+
+  bit xoff[NUM_QUEUE_MAX];
+  longint unsigned xoff_count[NUM_QUEUE_MAX];
+  int hdr_peak[NUM_QUEUE_MAX];
+
+  // Per-input XOFF state changes, kept for the pfc_tx checks
+  bit changed[NUM_INPUT_MAX];
+  bit pool_high;
+  bit pool_low;
+
+  function new();
+    clear();
+  endfunction
+
+  function void clear();
+    for (int k = 0; k < NUM_QUEUE_MAX; k++) begin
+      occ[k] = 0;
+      shr[k] = 0;
+      hdr[k] = 0;
+      xoff[k] = 0;
+      xoff_count[k] = 0;
+      hdr_peak[k] = 0;
+    end
+    for (int i = 0; i < NUM_INPUT_MAX; i++) begin
+      in_shared[i] = 0;
+      changed[i] = 0;
+    end
+    pool = 0;
+    pool_high = 0;
+    pool_low = 1;
+  endfunction
+
+  function cs_bm_acct copy();
+    cs_bm_acct other = new();
+    other.occ = occ;
+    other.shr = shr;
+    other.hdr = hdr;
+    other.in_shared = in_shared;
+    other.pool = pool;
+    other.xoff = xoff;
+    other.xoff_count = xoff_count;
+    other.hdr_peak = hdr_peak;
+    other.changed = changed;
+    other.pool_high = pool_high;
+    other.pool_low = pool_low;
+    return other;
+  endfunction
+
+  function bit same(cs_bm_acct other);
+    return occ == other.occ && shr == other.shr && hdr == other.hdr && in_shared == other.in_shared
+        && pool == other.pool;
+  endfunction
+
+  // Admission of n cells of (i,p), without changing anything
+  function cs_bm_decision_t decide(cs_bm_set s, int i, int p, int n);
+    cs_bm_decision_t d;
+    int k = 8 * i + p;
+    int free_min;
+    d.reserved = 0;
+    d.rest = 0;
+    if (s.credit_mode[i]) begin
+      d.kind = occ[k] + n <= int'(s.credits[k]) ? ADMIT_CREDIT : DROP_CREDIT;
+      return d;
+    end
+    free_min = int'(s.min[k]) - (occ[k] - shr[k] - hdr[k]);
+    if (free_min < 0) free_min = 0;
+    d.reserved = n < free_min ? n : free_min;
+    d.rest = n - d.reserved;
+    if (d.rest == 0) d.kind = ADMIT_RESERVED;
+    else if (pool + d.rest <= int'(s.t_h) && in_shared[i] + d.rest <= int'(s.t_h_n))
+      d.kind = ADMIT_SHARED;
+    else if (s.lossless[i][p] && hdr[k] + d.rest <= int'(s.headroom[k])) d.kind = ADMIT_HEADROOM;
+    else d.kind = s.lossless[i][p] ? DROP_HEADROOM : DROP_LOSSY;
+    return d;
+  endfunction
+
+  function bit admitted(cs_bm_decision_t d);
+    return d.kind inside {ADMIT_RESERVED, ADMIT_SHARED, ADMIT_HEADROOM, ADMIT_CREDIT};
+  endfunction
+
+  function void apply(cs_bm_set s, int i, int p, int n, cs_bm_decision_t d);
+    int k = 8 * i + p;
+    if (!admitted(d)) return;
+    occ[k] += n;
+    case (d.kind)
+      ADMIT_SHARED: begin
+        shr[k] += d.rest;
+        in_shared[i] += d.rest;
+        pool += d.rest;
+      end
+      ADMIT_HEADROOM: begin
+        hdr[k] += d.rest;
+        if (hdr[k] > hdr_peak[k]) hdr_peak[k] = hdr[k];
+      end
+      default: ;
+    endcase
+    update_xoff(s, i, p);
+  endfunction
+
+  // One cell of (i,p) leaves: headroom first, then shared, then reserved
+  function void release_cell(cs_bm_set s, int i, int p);
+    int k = 8 * i + p;
+    occ[k]--;
+    if (hdr[k] > 0) hdr[k]--;
+    else if (shr[k] > 0) begin
+      shr[k]--;
+      in_shared[i]--;
+      pool--;
+    end
+    update_xoff(s, i, p);
+  endfunction
+
+  // Re-evaluate the XOFF state of the priorities a change can reach: (i,p),
+  // every priority of input i, or every input when the pool term moved
+  function void update_xoff(cs_bm_set s, int i, int p);
+    bit high = pool >= int'(s.t_h);
+    bit low = pool <= int'(s.t_h) - int'(s.hyst_pool);
+    if (high != pool_high || low != pool_low) begin
+      pool_high = high;
+      pool_low = low;
+      eval_all(s);
+    end else begin
+      for (int q = 0; q < s.cfg.num_prio; q++) eval_xoff(s, i, q);
+    end
+  endfunction
+
+  function void eval_all(cs_bm_set s);
+    pool_high = pool >= int'(s.t_h);
+    pool_low = pool <= int'(s.t_h) - int'(s.hyst_pool);
+    for (int i = 0; i < s.cfg.num_input; i++)
+      for (int p = 0; p < s.cfg.num_prio; p++) eval_xoff(s, i, p);
+  endfunction
+
+  function void eval_xoff(cs_bm_set s, int i, int p);
+    int k = 8 * i + p;
+    bit on;
+    bit off;
+    if (s.credit_mode[i] || !s.lossless[i][p]) begin
+      if (xoff[k]) begin
+        xoff[k] = 0;
+        changed[i] = 1;
+      end
+      return;
+    end
+    on = shr[k] >= int'(s.xoff[k]) || in_shared[i] >= int'(s.t_h_n) || pool_high;
+    off = hdr[k] == 0 && shr[k] <= int'(s.xon[k])
+        && in_shared[i] <= int'(s.t_h_n) - int'(s.hyst_input) && pool_low;
+    if (!xoff[k] && on) begin
+      xoff[k] = 1;
+      xoff_count[k]++;
+      changed[i] = 1;
+    end else if (xoff[k] && off) begin
+      xoff[k] = 0;
+      changed[i] = 1;
+    end
+  endfunction
+
+  function logic [NUM_PRIO_MAX-1:0] xoff_vector(int i);
+    logic [NUM_PRIO_MAX-1:0] v;
+    for (int p = 0; p < NUM_PRIO_MAX; p++) v[p] = xoff[8*i+p];
+    return v;
+  endfunction
+
+endclass

@@ -1,0 +1,2 @@
++incdir+dv/bm/model
+dv/bm/model/cs_bm_model_pkg.sv
