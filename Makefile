@@ -39,6 +39,8 @@ SUITE := dv/bm/tests/suite.txt
 UNIT_DIR := dv/bm/unit
 SIZE_DEFINE_layout := +define+CS_BM_TB_SIZE_LAYOUT
 SIZE_DEFINE_small := +define+CS_BM_TB_SIZE_SMALL
+# Two blocks at the layout size that feed each other
+SIZE_DEFINE_pair := +define+CS_BM_TB_PAIR
 LINT_TOPS ?= cs_bm_top cs_bm_top_layout cs_bm_top_formal
 SYNTH_TOP ?= cs_bm_top
 SYNTH_SDC := syn/cs_bm_top.sdc
@@ -112,8 +114,8 @@ ifeq ($(filter random x,$(INIT)),)
 $(error INIT must be random or x)
 endif
 
-ifneq ($(filter-out full layout small,$(SIZE)),)
-$(error SIZE must be full, layout or small)
+ifneq ($(filter-out full layout small $(if $(SIZE_DEFINE_pair),pair),$(SIZE)),)
+$(error SIZE must be full, layout or small$(if $(SIZE_DEFINE_pair), or pair))
 endif
 ifneq ($(filter-out 0 1,$(SVA)),)
 $(error SVA must be 0 or 1)
@@ -144,7 +146,8 @@ help:
 	@echo "  SIM=$(SIM)  the team simulator (default) or verilator"
 	@echo "  INIT=random  the design starts from random state; INIT=x starts it from X"
 	@echo "  PLUSARGS='+name=value'  more plusargs for every run"
-	@echo "  SIZE=full|layout|small  size of the block in a TEST= run (default: as the suite lists the test)"
+	@echo "  SIZE=full|layout|small  size of the block in a TEST= run (default: as the suite lists the test);"
+	@echo "          the buffer manager also has pair, two blocks that feed each other"
 	@echo "  SVA=0|1  build the SVA twins of the proofs into a TEST= run (default: as the suite)"
 	@echo "  TIMEOUT=$(TIMEOUT)  seconds for each run (a build may take an hour)"
 	@echo "Suite lines are 'top NAME SEED [SIZE] [sva]' or 'unit NAME SEED', then 'x' to start from X,"

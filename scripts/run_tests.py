@@ -14,12 +14,13 @@ import time
 from pathlib import Path
 
 # A top-level line may name the size of the block (full, layout or small; full when
-# left out) and "sva" for a build with the SVA twins of the proofs. A line ending in
+# left out, and pair for two blocks of the buffer manager that feed each other) and
+# "sva" for a build with the SVA twins of the proofs. A line ending in
 # "known" is a listed known issue: its failure is reported but does not fail the run,
 # and a pass fails it until the known-issues list is brought up to date.
 ENTRY = re.compile(r"^(top|unit)\s+([A-Za-z_][A-Za-z0-9_]*)\s+([1-9][0-9]*)"
-                   r"(?:\s+(full|layout|small))?(?:\s+(sva))?(?:\s+(x))?(?:\s+(known))?$")
-SIZES = ("full", "layout", "small")
+                   r"(?:\s+(full|layout|small|pair))?(?:\s+(sva))?(?:\s+(x))?(?:\s+(known))?$")
+SIZES = ("full", "layout", "small", "pair")
 VERDICT = re.compile(r"^\s*TEST (PASSED|FAILED)\s*$")
 FINISH = re.compile(r"^- .*: Verilog \$finish$")
 
