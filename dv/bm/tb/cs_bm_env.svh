@@ -34,6 +34,12 @@ class cs_bm_env;
   int unsigned skipped[NUM_INPUT_MAX];
   bit exact_enq_latency;
 
+  // Packets from the presentation of their eop to their sop on deq
+  bit measure_sop;
+  longint unsigned eop_presented[longint unsigned];
+  longint unsigned sop_latency_max;
+  int unsigned sop_latency_limit;
+
   // Egress
   int port_credits[NUM_PORT_MAX];
   longint unsigned last_deq[NUM_PORT_MAX];
@@ -97,6 +103,8 @@ class cs_bm_env;
     pfc_link_delay = 0;
     packet_serial = 0;
     exact_enq_latency = 0;
+    measure_sop = 0;
+    sop_latency_limit = 0;
     clear();
   endfunction
 
@@ -118,6 +126,8 @@ class cs_bm_env;
     first_deq = 0;
     last_deq_any = 0;
     xoff_latency_max = 0;
+    sop_latency_max = 0;
+    eop_presented.delete();
     for (int i = 0; i < NUM_INPUT_MAX; i++) begin
       presented[i].delete();
       skipped[i] = 0;
@@ -281,6 +291,7 @@ class cs_bm_env;
                name, cycle, i, rsp.addr, rsp.drop, rec.sop, rec.eop, rec.prio, rec.port, rec.length,
                rec.packet, rec.index);
     if (in_soft_window(rec)) return;
+    if (measure_sop && rec.eop) eop_presented[rec.packet] = rec.cycle;
     expected = model.take(rec, rsp.drop, rsp.addr, cycle);
     if (expected != rsp.drop)
       bm_error($sformatf("%s: enq_rsp of input %0d drop %0d, expected %0d (sop %0d eop %0d prio %0d port %0d length %0d, cell %0d of packet %0d)",
@@ -322,8 +333,16 @@ class cs_bm_env;
       bm_error($sformatf("%s: deq to port %0d, which holds no credit", name, p));
     port_credits[p]--;
     port[p].receive(d);
-    if (model.deq(d, cycle, packet, index))
-      cellmem.read(d.addr, cell_tag(packet.input_idx, packet.id, index), cycle);
+    if (!model.deq(d, cycle, packet, index)) return;
+    cellmem.read(d.addr, cell_tag(packet.input_idx, packet.id, index), cycle);
+    if (measure_sop && d.sop && eop_presented.exists(packet.id)) begin
+      longint unsigned latency = cycle - eop_presented[packet.id];
+      if (latency > sop_latency_max) sop_latency_max = latency;
+      if (sop_latency_limit != 0 && latency > sop_latency_limit)
+        bm_error($sformatf("%s: sop of packet %0d on deq %0d cycles after its eop was presented, the bound is %0d",
+                           name, packet.id, latency, sop_latency_limit));
+      eop_presented.delete(packet.id);
+    end
   endfunction
 
   // -------------------------------------------------------------------------

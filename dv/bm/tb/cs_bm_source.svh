@@ -60,6 +60,7 @@ class cs_bm_source;
   int unsigned budget_x4;
   int unsigned throttle_pct;
   bit hold;
+  bit freeze;
   bit ordered;
   pfc_due_t pfc_due[$];
   credit_due_t credit_due[$];
@@ -93,6 +94,7 @@ class cs_bm_source;
     rate_x4 = 0;
     throttle_pct = 0;
     hold = 0;
+    freeze = 0;
     ordered = 0;
     credit_slack = 0;
     reset();
@@ -213,8 +215,8 @@ class cs_bm_source;
 
     // Launch
     if (rate_x4 > 0 && budget_x4 < 4 * 2 * (CELL_BYTES + 20)) budget_x4 += rate_x4;
-    if (!hold && current == null && on_wire.size() <= out_delay + 1) pick(t_ns, cycle);
-    if (current != null && on_wire.size() <= out_delay + 1) begin
+    if (!hold && !freeze && current == null && on_wire.size() <= out_delay + 1) pick(t_ns, cycle);
+    if (current != null && !freeze && on_wire.size() <= out_delay + 1) begin
       int unsigned cost = 4 * (cell_bytes(current, cell_index) + (cell_index == 0 ? 20 : 0));
       if (rate_x4 == 0 || budget_x4 >= cost) begin
         cs_bm_cell_rec_t rec;
@@ -237,7 +239,7 @@ class cs_bm_source;
     end
 
     // Present
-    driving_valid = on_wire.size() > 0 && on_wire_at[0] <= cycle && channel_credits > 0
+    driving_valid = !freeze && on_wire.size() > 0 && on_wire_at[0] <= cycle && channel_credits > 0
         && (throttle_pct == 0 || $urandom_range(99) >= throttle_pct);
     if (driving_valid) begin
       driving = on_wire.pop_front();

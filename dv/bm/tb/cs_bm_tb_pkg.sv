@@ -13,6 +13,10 @@ package cs_bm_tb_pkg;
   `include "cs_bm_env.svh"
   `include "cs_bm_test.svh"
   `include "cs_bm_test_smoke.svh"
+  `include "cs_bm_test_perf.svh"
+  `include "cs_bm_test_review.svh"
+  `include "cs_bm_test_errors.svh"
+  `include "cs_bm_test_control.svh"
   `include "cs_bm_test_list.svh"
 
 endpackage
