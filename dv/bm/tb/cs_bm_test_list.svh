@@ -31,6 +31,12 @@ function automatic cs_bm_test cs_bm_test_create(string name);
     `CS_BM_TEST(reset_traffic)
     `CS_BM_TEST(soft_reset_traffic)
     `CS_BM_TEST(config_edges)
+    `CS_BM_TEST(random_mix)
+    `CS_BM_TEST(deadlock_watchdog)
+    "deadlock_partition": begin
+      cs_bm_test_deadlock t = new();
+      return t;
+    end
     default: return null;
   endcase
 endfunction
