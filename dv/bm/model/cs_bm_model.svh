@@ -682,7 +682,7 @@ class cs_bm_model;
       return '0;
     end
     e = log[0];
-    mask = 32'h8F07_0000;
+    mask = e.code == BERR_FREE_DBE ? 32'h8F00_0000 : 32'h8F07_0000;
     if (e.code == BERR_MALFORMED) mask |= 32'h0070_0000;
     if (e.prio_known) mask |= 32'h0000_7000;
     if (e.count_known) begin

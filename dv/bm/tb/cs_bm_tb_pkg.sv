@@ -18,6 +18,7 @@ package cs_bm_tb_pkg;
   `include "cs_bm_test_errors.svh"
   `include "cs_bm_test_control.svh"
   `include "cs_bm_test_random.svh"
+  `include "cs_bm_test_memory.svh"
   `include "cs_bm_test_list.svh"
 
 endpackage

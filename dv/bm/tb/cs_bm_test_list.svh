@@ -32,6 +32,10 @@ function automatic cs_bm_test cs_bm_test_create(string name);
     `CS_BM_TEST(soft_reset_traffic)
     `CS_BM_TEST(config_edges)
     `CS_BM_TEST(random_mix)
+    `CS_BM_TEST(err_sbe)
+    `CS_BM_TEST(review_b8)
+    `CS_BM_TEST(err_dbe_packet)
+    `CS_BM_TEST(err_dbe_free)
     `CS_BM_TEST(deadlock_watchdog)
     "deadlock_partition": begin
       cs_bm_test_deadlock t = new();
