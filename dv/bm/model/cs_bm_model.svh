@@ -312,8 +312,8 @@ class cs_bm_model;
     if (state[i] == IN_STORED) begin
       packet = current[i];
       if (c.sop) begin
-        count_malformed(i, MAL_SOP_INSIDE, packet.prio, 1);
-        discard_credit(i, packet.prio);
+        count_malformed(i, MAL_SOP_INSIDE, packet.prio, 0);
+        discard_credit(i, c.prio);
         append(i, 1, cycle);
         state[i] = IN_SKIP;
         return 1;
@@ -332,7 +332,8 @@ class cs_bm_model;
     end
     if (state[i] == IN_DROPPED) begin
       if (c.sop) begin
-        count_malformed(i, MAL_SOP_INSIDE, c.prio, 1);
+        count_malformed(i, MAL_SOP_INSIDE, c.prio, 0);
+        discard_credit(i, c.prio);
         state[i] = IN_SKIP;
       end else if (c.eop) state[i] = IN_BETWEEN;
       return 1;
@@ -343,7 +344,7 @@ class cs_bm_model;
       if (state[i] == IN_SKIP) discard_credit(i, c.prio);
       else if (!enable[i]) disabled_drops[i]++;
       else begin
-        count_malformed(i, MAL_NO_SOP, c.prio, 1);
+        count_malformed(i, MAL_NO_SOP, c.prio, 0);
         discard_credit(i, c.prio);
       end
       return 1;

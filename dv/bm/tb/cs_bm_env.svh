@@ -750,6 +750,7 @@ class cs_bm_env;
       if (presented[i].size() > 0 || expect_set[i].size() > 0) return 0;
       if (vif.pfc_tx_valid[i] || vif.credit_tx_valid[i]) return 0;
       if (source[i].channel_credits != cfg.in_depth) return 0;
+      if (source[i].credit_due.size() != 0 || source[i].pfc_due.size() != 0) return 0;
     end
     for (int q = 0; q < NUM_QUEUE_MAX; q++) if (model.queue[q].size() > 0 && !model.frozen[q]) return 0;
     for (int p = 0; p < cfg.num_port; p++) if (port[p].held > 0 && !port[p].hold) return 0;

@@ -64,14 +64,14 @@ class cs_bm_test;
     env.drain(limit);
   endtask
 
-  // Every input PFC with the given lossless priorities, each with headroom
+  // Every input PFC, the given ones with the lossless priorities, each with headroom
   // cells and min reserved cells, on the reset thresholds scaled to the pool
   function cs_bm_set pfc_set(logic [NUM_PRIO_MAX-1:0] lossless, int unsigned headroom,
-                             int unsigned min = 0);
+                             int unsigned min = 0, logic [NUM_INPUT_MAX-1:0] inputs = '1);
     cs_bm_set s = new(cfg);
     int size;
     for (int i = 0; i < cfg.num_input; i++) begin
-      s.lossless[i] = lossless & NUM_PRIO_MAX'((1 << cfg.num_prio) - 1);
+      s.lossless[i] = inputs[i] ? lossless & NUM_PRIO_MAX'((1 << cfg.num_prio) - 1) : '0;
       for (int p = 0; p < cfg.num_prio; p++) begin
         s.min[8*i+p] = min;
         s.headroom[8*i+p] = s.lossless[i][p] ? headroom : 0;

@@ -4,10 +4,15 @@
 // the request channels, that a reset or soft reset can cut into
 class cs_bm_test_traffic extends cs_bm_test;
 
+  // Lossless priorities on the first inputs and a credit input last, as many
+  // as the buffer holds with a shared pool left
   function cs_bm_set mixed_set();
-    cs_bm_set s = pfc_set(8'b0000_0110, 2 * cells_for(cfg.max_len) + 16);
-    s.headroom_min = 2 * cells_for(cfg.max_len);
-    make_credit(s, cfg.num_input - 1, cells_for(cfg.max_len) + 8);
+    int unsigned max_cells = cells_for(cfg.max_len);
+    bit roomy = cfg.num_cell >= 4096;
+    cs_bm_set s = pfc_set(roomy ? 8'b0000_0110 : 8'b0000_0010, 2 * max_cells + 16, 0,
+                          roomy ? 8'h0F : 8'h01);
+    s.headroom_min = 2 * max_cells;
+    make_credit(s, cfg.num_input - 1, max_cells + (roomy ? 8 : 0));
     fit_thresholds(s, cfg.num_input - 1);
     return s;
   endfunction

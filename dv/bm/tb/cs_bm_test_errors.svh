@@ -18,7 +18,7 @@ class cs_bm_test_err_lossy extends cs_bm_test;
     configure(s, all_inputs());
     pause_all(1);
     env.wait_cycles(4);
-    for (int n = 0; n < 12; n++) env.send(n % 2, 0, 1, 1024);
+    for (int n = 0; n < 16; n++) env.send(n % 2, 0, 1, 1024);
     env.watchdog_limit = 0;
     while (!env.sources_idle()) env.wait_cycles(8);
     env.wait_cycles(20);
@@ -40,7 +40,7 @@ class cs_bm_test_err_headroom extends cs_bm_test;
   endfunction
 
   virtual task body();
-    cs_bm_set s = pfc_set(8'b0000_0010, cells_for(cfg.max_len));
+    cs_bm_set s = pfc_set(8'b0000_0010, cells_for(cfg.max_len), 0, 8'h04);
     s.t_h_n = 40;
     for (int k = 0; k < NUM_QUEUE_MAX; k++) if (s.in_range(k)) begin
       s.xoff[k] = 40;

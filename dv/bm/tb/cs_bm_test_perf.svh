@@ -128,7 +128,7 @@ class cs_bm_test_latency extends cs_bm_test;
              env.sop_latency_max);
 
     // XOFF: priority 3 of input 0 crosses its level of 2 shared cells while its port is paused
-    s = pfc_set(8'b0000_1000, 200);
+    s = pfc_set(8'b0000_1000, 200, 0, 8'h01);
     s.xoff[3] = 2;
     s.xon[3] = 0;
     configure(s, all_inputs());

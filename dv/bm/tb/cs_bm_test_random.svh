@@ -12,28 +12,35 @@ class cs_bm_test_random_mix extends cs_bm_test_traffic;
     return 1_500_000;
   endfunction
 
+  // Credit inputs, lossless priorities and reserved cells drawn while the
+  // buffer leaves an eighth of itself to the shared pool
   function cs_bm_set random_set();
     int unsigned max_cells = cells_for(cfg.max_len);
-    cs_bm_set s;
-    int unsigned pfc_inputs;
-    do begin
-      s = new(cfg);
-      pfc_inputs = 0;
-      for (int i = 0; i < cfg.num_input; i++) begin
-        if ($urandom_range(4) == 0) make_credit(s, i, max_cells + $urandom_range(40));
-        else begin
-          pfc_inputs++;
-          for (int p = 0; p < cfg.num_prio; p++) begin
-            s.min[8*i+p] = $urandom_range(3) == 0 ? $urandom_range(4) : 0;
-            if ($urandom_range(5) == 0) begin
-              s.lossless[i][p] = 1;
-              s.headroom[8*i+p] = 2 * max_cells + $urandom_range(32);
-            end
-          end
+    cs_bm_set s = new(cfg);
+    int budget = int'(s.buffer_pools()) - int'(cfg.num_cell / 8);
+    int unsigned pfc_inputs = 0;
+    for (int i = 0; i < cfg.num_input; i++) begin
+      int unsigned credits = max_cells + $urandom_range(40);
+      if ($urandom_range(4) == 0 && budget >= int'(cfg.num_prio * credits)) begin
+        make_credit(s, i, credits);
+        budget -= cfg.num_prio * credits;
+        continue;
+      end
+      pfc_inputs++;
+      for (int p = 0; p < cfg.num_prio; p++) begin
+        int unsigned headroom = 2 * max_cells + $urandom_range(32);
+        if ($urandom_range(3) == 0 && budget >= 4) begin
+          s.min[8*i+p] = $urandom_range(4);
+          budget -= s.min[8*i+p];
+        end
+        if ($urandom_range(5) == 0 && budget >= int'(headroom)) begin
+          s.lossless[i][p] = 1;
+          s.headroom[8*i+p] = headroom;
+          budget -= headroom;
         end
       end
-      fit_thresholds(s, pfc_inputs);
-    end while (s.shared_size() < int'(cfg.num_cell / 8) || s.static_checks() != 0);
+    end
+    fit_thresholds(s, pfc_inputs);
     s.headroom_min = $urandom_range(3) == 0 ? 2 * max_cells : 0;
     s.hyst_pool = $urandom_range(s.t_h / 8);
     s.hyst_input = $urandom_range(s.t_h_n / 4);

@@ -50,7 +50,7 @@ class cs_bm_test_review_b2 extends cs_bm_test;
   endfunction
 
   virtual task body();
-    cs_bm_set s = pfc_set(8'b0000_1010, 2 * cells_for(cfg.max_len) + 40);
+    cs_bm_set s = pfc_set(8'b0000_1010, 2 * cells_for(cfg.max_len) + 40, 0, 8'h01);
     s.t_h_n = s.t_h / 4;
     for (int p = 0; p < cfg.num_prio; p++) begin
       s.xoff[p] = s.t_h_n;
@@ -253,7 +253,7 @@ class cs_bm_test_review_b6 extends cs_bm_test;
   endtask
 
   virtual task body();
-    cs_bm_set s = pfc_set(8'b0000_0100, 2 * cells_for(cfg.max_len));
+    cs_bm_set s = pfc_set(8'b0000_0100, 2 * cells_for(cfg.max_len), 0, 8'h03);
     cs_bm_set edge_set;
     env.set_enable('0);
     edge_set = s.copy();
