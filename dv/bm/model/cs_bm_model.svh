@@ -556,12 +556,12 @@ class cs_bm_model;
 
   // No higher queue of the port may have been eligible for certain
   function void check_strict(int unsigned port, int unsigned prio, longint unsigned cycle);
-    longint unsigned reference = cycle;
-    if (last_eop[port] + 8 > cycle && last_eop[port] != 0) reference = last_eop[port];
+    longint unsigned boundary = cycle;
+    if (last_eop[port] + 8 > cycle && last_eop[port] != 0) boundary = last_eop[port];
     for (int h = prio + 1; h < cfg.num_prio; h++) begin
       int unsigned q = 8 * port + h;
       if (queue[q].size() == 0 || frozen[q]) continue;
-      if (queue[q][0].appended + 6 > reference) continue;
+      if (queue[q][0].appended + 6 > boundary) continue;
       if (link_faults.size() > 0 || packet_faults.size() > 0) continue;
       if (!surely_unpaused(q, cycle)) continue;
       bm_error($sformatf("port %0d started priority %0d while priority %0d held packet %0d, appended in cycle %0d (cycle %0d)",

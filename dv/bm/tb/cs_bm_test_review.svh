@@ -298,3 +298,52 @@ class cs_bm_test_review_b6 extends cs_bm_test;
   endtask
 
 endclass
+
+// A lossless packet whose shared part does not fit goes to headroom while
+// none of the XOFF terms holds: the pool sits a few cells below T_H, kept
+// there by a lossy input whose queue is paused. The link partner of the
+// lossless input obeys PFC, yet it is never paused, so its headroom runs
+// out and lossless packets are dropped. The run fails while the XOFF terms
+// leave headroom use out.
+class cs_bm_test_headroom_without_xoff extends cs_bm_test;
+
+  virtual function string name();
+    return "headroom_without_xoff";
+  endfunction
+
+  virtual task body();
+    int unsigned max_cells = cells_for(cfg.max_len);
+    cs_bm_set s = pfc_set(8'b0000_0010, 2 * max_cells + 32, 0, 8'h01);
+    s.t_h = 200;
+    s.t_h_n = 200;
+    for (int k = 0; k < NUM_QUEUE_MAX; k++) if (s.in_range(k)) begin
+      s.xoff[k] = 200;
+      s.xon[k] = 100;
+    end
+    configure(s, all_inputs());
+    // Input 1 fills the pool to T_H less 5 cells through a paused queue
+    env.pfc_rx(2, 8'b0000_0001, 16'hFFFF);
+    env.wait_cycles(4);
+    for (int n = 0; n < 5; n++) env.send(1, 0, 2, 39 * 128);
+    while (!env.source[1].idle()) @(env.sampled);
+    env.wait_cycles(20);
+    // Input 0 sends maximum lossless packets to a paused port
+    env.pfc_rx(3, 8'b0000_0010, 16'hFFFF);
+    env.wait_cycles(4);
+    for (int n = 0; n < 5; n++) env.send(0, 1, 3, cfg.max_len);
+    env.watchdog_limit = 0;
+    while (!env.source[0].idle()) @(env.sampled);
+    env.wait_cycles(40);
+    env.model.settle();
+    $display("headroom_without_xoff: pool %0d of T_H %0d, headroom use %0d of %0d, XOFF 0x%02h, %0d lossless packets dropped",
+             env.model.acct.pool, s.t_h, env.model.acct.hdr[1], s.headroom[1],
+             env.model.acct.xoff_vector(0), env.model.lossless_drops);
+    if (env.model.lossless_drops != 0)
+      bm_error("headroom_without_xoff: lossless packets dropped although the link partner obeys PFC");
+    pause_all(0);
+    env.watchdog_limit = 20_000;
+    settle();
+    env.final_check();
+  endtask
+
+endclass
