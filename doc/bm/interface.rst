@@ -113,7 +113,8 @@ State                    Cell                              Outcome
 =======================  ================================  ================================================
 between packets          sop, input disabled               discarded, counted as a disabled drop
 between packets          sop, length or index out of range discarded, malformed (``MAL_LENGTH``,
-                                                           ``MAL_INDEX``)
+                                                           ``MAL_INDEX``), and the input discards up to
+                                                           the next sop
 between packets          sop, in range                     admission (below): stored, or discarded as a
                                                            dropped packet
 between packets          no sop, input disabled            discarded, counted as a disabled drop
@@ -238,6 +239,7 @@ PFC
 XOFF and XON apply to the lossless priorities of PFC inputs. Priority p of
 input i goes to XOFF when any of these holds:
 
+* ``hdr(i,p) > 0``
 * ``shared(i,p) >= XOFF(i,p)``
 * ``in_shared(i) >= T_H_N``
 * ``pool >= T_H``
@@ -249,8 +251,12 @@ and back to XON when all of these hold:
 * ``in_shared(i) <= T_H_N - HYST_INPUT``
 * ``pool <= T_H - HYST_POOL``
 
-The headroom term keeps a priority in XOFF while cells that arrived after its
-last XOFF are still in the buffer, even if the other terms have drained.
+The headroom terms keep a priority in XOFF while any of its cells sit in
+headroom. A packet can go to headroom without any other XOFF term holding
+(the pool just below ``T_H`` and the packet larger than the room left), and
+the XOFF it then raises stops the partner before the headroom overflows.
+When the XOFF and the XON conditions hold at once, for example with
+``XON(k) = XOFF(k)`` at that level, the priority stays in XOFF.
 
 Each PFC input has one request, which always holds the current state of its
 lossless priorities: ``class_enable`` is the input's lossless mask, and
@@ -299,8 +305,16 @@ least ``CFG.free_delay`` cycles and at most 64. It keeps both configuration
 sets, the input enables, the pauses and the port credits, and it keeps the
 cells waiting in the input cell queues and their credits, so the senders
 need not restart. Each input discards cells up to its next sop. No cell is
-taken and no ``deq`` is sent while ``init_done_o`` is low. Cells of a credit
-input that were in flight at the soft reset count against the new credits.
+taken and no ``deq`` is sent while ``init_done_o`` is low. A cell taken in
+the three cycles before the soft reset still gets its ``enq_rsp``, whose
+``drop`` may then be either value, and any address it got is reclaimed with
+the free list. ``IRQ_STATUS`` and ``IRQ_ENABLE`` are kept.
+
+The block cannot tell the cells that a credit input sent before it received
+the ``set`` from later ones, and returns their credits by the usual rules, so
+a sender that keeps sending across a soft reset can end up holding more than
+``CREDITS``. Senders are expected to stop before software issues a soft
+reset and to wait for the ``set``.
 
 Register map
 ------------
@@ -382,7 +396,7 @@ active set after reset, make every input a PFC input with every priority
 lossy and every pool but the shared one empty: ``MIN``, ``HEADROOM``,
 ``CREDITS``, ``HYST_POOL``, ``HYST_INPUT`` and ``HEADROOM_MIN`` are 0,
 ``T_H`` is the shared pool size S = ``num_cell - num_input - free_delay``
-(8,176 at the default size), ``T_H_N`` and every ``XOFF`` are
+(8,168 at the default size), ``T_H_N`` and every ``XOFF`` are
 ``floor(S / num_input)``, every ``XON`` is half that (rounded down),
 ``PAUSE_QUANTA`` is 0xFFFF, ``REFRESH_NS`` 100,000 and every
 ``PORT_QUANTUM`` 6.
@@ -421,8 +435,9 @@ Bit   Code  Name               Check that must hold
                                shared pool size S
 17    2     ``BST_CREDITS``    every ``CREDITS(i,p)`` of a credit input is at least the cells of a
                                maximum packet, ``ceil(max_len / 128)`` (72)
-18    3     ``BST_XON``        every XON level is reachable: ``1 <= XOFF(k)``, ``XON(k) <=
-                               XOFF(k)``, ``1 <= T_H_N``, ``HYST_INPUT <= T_H_N`` and
+18    3     ``BST_XON``        every XON level is reachable: ``1 <= XOFF(k)`` and ``XON(k) <=
+                               XOFF(k)`` for every k below the configured counts (credit
+                               inputs too), ``1 <= T_H_N``, ``HYST_INPUT <= T_H_N`` and
                                ``HYST_POOL <= T_H``
 19    4     ``BST_HEADROOM``   every lossless priority of a PFC input has ``HEADROOM(k) >=
                                HEADROOM_MIN``
