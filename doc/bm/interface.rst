@@ -482,7 +482,13 @@ double-bit error in the free FIFO          the address is dropped from the list,
 =========================================  ===============================================================
 
 A frozen queue sends nothing until a soft reset. Its cells stay counted in
-the occupancy of their inputs, so a soft reset is the way back. The log
+the occupancy of their inputs, so a soft reset is the way back. Its
+``QUEUE_CELLS`` and ``QUEUE_PACKETS`` are not specified while it is frozen.
+
+In a log entry of an input error (``BERR_HEADROOM``, ``BERR_CREDIT``,
+``BERR_MALFORMED``), ``LOG_INFO[14:12]`` is the priority field of the cell
+that caused it and ``LOG_DATA`` is 0. In a ``BERR_FREE_DBE`` entry the input
+or port field and the priority are 0 and ``LOG_DATA[12:0]`` is the slot. The log
 holds ``CFG.log_depth`` (16) entries. An error that finds it full is
 counted in ``LOG_DROPPED`` and sets ``IRQ_STATUS[1]``. ``IRQ_STATUS[0]`` is
 set at every logged error. ``irq_o`` is high while any enabled
