@@ -338,3 +338,103 @@ covers the row, or says that none does yet.
        skips a saturated deadline, which the bit-exact compare with the
        model still checks.
      - ``review_deadline_top``.
+
+Buffer manager
+--------------
+
+The plan of the buffer manager was reviewed in the same way before its RTL
+was written, by a reviewer who saw only the requirements, the flow-control
+tutorial and the plan. Rows B1 to B8 were fixed in the plan. Row B9 was
+found by the top-level testbench, written from the interface chapter, and
+fixed in the specification and the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - A packet of 8 cells is admitted and its input sends eop (or a new
+       sop) after 5 cells. The 5 stored addresses were in no queue, no list
+       and no delay line, and the 8 reserved cells were never released, so a
+       PFC input ended in permanent XOFF. A sop of length 0 reserved nothing
+       and still took an address.
+     - High
+     - Lengths outside 64 to 9,216 bytes are dropped before admission. A
+       cut or overlong packet is appended with the cells already stored and
+       marked bad on ``deq``, and the unused reservation is released in the
+       same update.
+     - ``review_b1`` (every input, then the address and counter checks at
+       rest) and the ``addresses`` proof, whose inputs include malformed
+       sequences.
+   * - B2
+     - XOFF on input 0 from its shared use. Priority 3's headroom fills as
+       sized, priority 1 drains, and XON goes out for priority 3 with its
+       headroom still full because its port is paused. The next XOFF finds
+       no headroom and lossless packets are dropped.
+     - High
+     - XON for (i,p) also needs the headroom use of (i,p) at zero.
+     - ``review_b2``.
+   * - B3
+     - A credit input with 25 credits (bandwidth times round trip) never
+       gets a 9,216-byte packet in, because admission reserves all 72 cells
+       at sop. With 195 credits at 100 Gb/s and 2 us, jumbo traffic reaches
+       about 64 % of line rate.
+     - High
+     - The credits of each class must cover a maximum packet (a
+       CONFIG_APPLY check). The credit target counts the packet's
+       store-and-forward time in the round trip and adds two maximum
+       packets.
+     - ``review_b3`` and ``credit_rate``.
+   * - B4
+     - An idle credit input is disabled, given 1,000 credits and enabled
+       while the shared pool holds 6,100 cells. Every listed check passes,
+       and 416 admitted cells find no address.
+     - High
+     - CONFIG_APPLY also checks the cells in use at the moment it applies
+       and returns ``BST_BUSY`` without applying.
+     - ``review_b4``.
+   * - B5
+     - A credit input is disabled with its sender holding 200 credits, set
+       to 120 and enabled. The block sends 120 more and drops the sender's
+       valid cells as violations. A soft reset did the same, and restarted
+       the address counter while cells just dequeued were still being read.
+     - High
+     - Initial credits at enable and after a soft reset use ``set``. Cells
+       at a disabled input are dropped and not charged. ``init_done_o``
+       stays low for at least ``free_delay`` cycles after a soft reset.
+     - ``review_b5`` and ``soft_reset_traffic``.
+   * - B6
+     - XON levels of zero, or a hysteresis at least the partition limit, can
+       never be reached, so XOFF stays on for good.
+     - Medium
+     - XON is at or below its levels, and CONFIG_APPLY keeps every XON
+       level reachable.
+     - ``review_b6`` and ``config_edges``.
+   * - B7
+     - "One cell out per cycle with two ports busy" cannot be met by two
+       100 Gb/s ports draining at line rate.
+     - Medium
+     - The throughput target is the block's capacity, with ports that
+       return a credit for every cell at once.
+     - ``review_b7`` and ``throughput``.
+   * - B8
+     - A double-bit error in a cell link word in the middle of a packet
+       left its port stuck inside that packet, blocking its other priorities.
+     - Medium
+     - The packet in progress ends at that cell with ``eop`` and ``bad``,
+       the queue freezes and the port goes on with its other queues.
+     - ``review_b8``.
+   * - B9
+     - The pool holds 195 cells with ``T_H`` at 200, and a lossless input
+       whose partner obeys PFC sends 72-cell packets to a paused port. Each
+       goes to headroom, since 195 + 72 is above ``T_H``, but no XOFF term
+       holds (shared use 0, pool below ``T_H``), so the partner keeps
+       sending and the third packet overflows the headroom.
+     - High
+     - Headroom use above zero is an XOFF term, the mirror of the XON term.
+     - ``headroom_without_xoff``.
