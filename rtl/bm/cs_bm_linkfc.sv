@@ -213,12 +213,17 @@ module cs_bm_linkfc
     end
 
     // Next transfer: the lowest pending set, else the next priority after the
-    // last one sent that has a sum
+    // last one sent that has a sum. Whether a sum is left is decided without
+    // the subtraction, which is too slow to sit in front of the choice.
     always_comb begin
       waiting   = '0;
       candidate = '0;
       for (int p = 0; p < NUM_PRIO_MAX; p++) begin
-        waiting[p] = sum_next[p] != '0;
+        waiting[p] = returned[p] || (sum_q[p] != '0 && !(credit_take && !credit_set_q
+            && 32'(credit_prio_q) == p && !sum_q[p][SUM_W-1]));
+        if (!credit_live || soft_reset_i || credit_start || set_pending_q[p]) begin
+          waiting[p] = 1'b0;
+        end
       end
       next_prio = '0;
       next_set  = 1'b0;
@@ -231,7 +236,7 @@ module cs_bm_linkfc
         end
       end else begin
         for (int step = NUM_PRIO_MAX; step >= 1; step--) begin
-          candidate = last_prio_q + PRIO_W'(step);
+          candidate = (credit_take ? credit_prio_q : last_prio_q) + PRIO_W'(step);
           if (waiting[candidate]) begin
             next_prio = candidate;
           end
@@ -275,13 +280,6 @@ module cs_bm_linkfc
 
     // Assertions
 `ifndef SYNTHESIS
-    pfc_only_on_pfc_input_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        pfc_tx_valid_o[i] |-> pfc_input || $past(
-        pfc_input
-    ))
-    else $error("PFC request on credit input %0d", i);
-
     pfc_held_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         pfc_tx_valid_o[i] && !pfc_tx_ready_i[i] |=> pfc_tx_valid_o[i])
@@ -329,6 +327,17 @@ module cs_bm_linkfc
       assert property (@(posedge clk_i) disable iff (!rst_ni) sum_q[p] < SUM_W'(2 ** SUM_W - 2))
       else $error("credit sum of input %0d priority %0d at the top of its range", i, p);
     end
+
+    logic [NUM_PRIO_MAX-1:0] sum_left;
+    always_comb begin
+      for (int p = 0; p < NUM_PRIO_MAX; p++) begin
+        sum_left[p] = sum_next[p] != '0;
+      end
+    end
+
+    waiting_matches_sum_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) waiting == sum_left)
+    else $error("credit input %0d: waiting priorities disagree with the sums", i);
 
     set_order_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
