@@ -50,6 +50,7 @@ module cs_bm_csr_log
   logic                                         pop;
   logic                                         logged_q;
   logic                                         dropped_q;
+  logic       [      RANK_W-1:0]                lost_q;
 
   function automatic logic [POINTER_W-1:0] advance(logic [POINTER_W-1:0] pointer,
                                                    logic [RANK_W-1:0] steps);
@@ -109,12 +110,14 @@ module cs_bm_csr_log
       level_q     <= '0;
       logged_q    <= 1'b0;
       dropped_q   <= 1'b0;
+      lost_q      <= '0;
     end else if (soft_reset_i) begin
       write_ptr_q <= '0;
       read_ptr_q  <= '0;
       level_q     <= '0;
       logged_q    <= 1'b0;
       dropped_q   <= 1'b0;
+      lost_q      <= '0;
     end else begin
       write_ptr_q <= advance(write_ptr_q, stored);
       if (pop) begin
@@ -123,6 +126,7 @@ module cs_bm_csr_log
       level_q   <= level_q + LEVEL_W'(stored) - LEVEL_W'(pop);
       logged_q  <= stored != '0;
       dropped_q <= lost != '0;
+      lost_q    <= lost;
     end
   end
 
@@ -132,7 +136,7 @@ module cs_bm_csr_log
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(soft_reset_i),
-      .add_i  (lost),
+      .add_i  (lost_q),
       .count_o(dropped_count_o)
   );
 
