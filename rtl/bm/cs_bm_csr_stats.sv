@@ -106,7 +106,7 @@ module cs_bm_csr_stats
     end else begin
       in_event_valid_q  <= in_event_valid_i && !soft_reset_i;
       in_event_q        <= in_event_i;
-      xoff_q            <= soft_reset_i ? '0 : xoff_i;
+      xoff_q            <= xoff_i;
       queue_sbe_q       <= soft_reset_i ? '0 : queue_sbe_i;
       free_sbe_q        <= free_sbe_i && !soft_reset_i;
       queue_err_valid_q <= queue_err_valid_i && !soft_reset_i;
@@ -115,8 +115,8 @@ module cs_bm_csr_stats
     end
   end
 
-  // A rise of xoff is counted against the state held before it, so the first
-  // cycle after a soft reset counts every priority already in XOFF.
+  // The XOFF state is followed through a soft reset, so a priority that
+  // stays in XOFF across it is not counted again
   assign xoff_rise = xoff_i & ~xoff_q;
 
   // Per input and priority
