@@ -105,6 +105,12 @@ module tb_cs_bm_csr_env
   logic                [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0] xoff;
   cs_bm_occ_t                                                occ;
   cs_bm_queue_status_t                                       queue_status;
+  logic                                                      in_event_valid;
+  cs_bm_in_event_t                                           in_event;
+  logic                [              2:0]                   err_valid;
+  cs_bm_err_t          [              2:0]                   err;
+  logic                                                      free_sbe;
+  logic                [              1:0]                   queue_sbe;
 
   cs_bm_csr #(
       .CFG   (CFG),
@@ -137,16 +143,16 @@ module tb_cs_bm_csr_env
       .xoff_i             (xoff),
       .occ_i              (occ),
       .queue_status_i     (queue_status),
-      .in_event_valid_i   (1'b0),
-      .in_event_i         ('0),
-      .ingress_err_valid_i(1'b0),
-      .ingress_err_i      ('0),
-      .free_err_valid_i   (1'b0),
-      .free_err_i         ('0),
-      .free_sbe_i         (1'b0),
-      .queue_err_valid_i  (1'b0),
-      .queue_err_i        ('0),
-      .queue_sbe_i        (2'b00)
+      .in_event_valid_i   (in_event_valid),
+      .in_event_i         (in_event),
+      .ingress_err_valid_i(err_valid[0]),
+      .ingress_err_i      (err[0]),
+      .free_err_valid_i   (err_valid[1]),
+      .free_err_i         (err[1]),
+      .free_sbe_i         (free_sbe),
+      .queue_err_valid_i  (err_valid[2]),
+      .queue_err_i        (err[2]),
+      .queue_sbe_i        (queue_sbe)
   );
 
   // ---------------------------------------------------------------------------
@@ -801,6 +807,220 @@ module tb_cs_bm_csr_env
     check("STATUS after SOFT_RESET", value[1:0], 2'b01);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Statistics, status reads, the log and the interrupt
+  // ---------------------------------------------------------------------------
+
+  localparam logic [12:0] REG_IRQ_STATUS = 13'h010;
+  localparam logic [12:0] REG_IRQ_ENABLE = 13'h014;
+  localparam logic [12:0] REG_POOL_USE = 13'h028;
+  localparam logic [12:0] REG_FROZEN_LO = 13'h02C;
+  localparam logic [12:0] REG_FROZEN_HI = 13'h030;
+  localparam logic [12:0] REG_LOG_LEVEL = 13'h034;
+  localparam logic [12:0] REG_LOG_DROPPED = 13'h038;
+  localparam logic [12:0] REG_LOG_INFO = 13'h040;
+  localparam logic [12:0] REG_LOG_DATA = 13'h044;
+  localparam logic [12:0] REG_LOG_POP = 13'h048;
+  localparam logic [12:0] REG_SBE_LINK = 13'h050;
+  localparam logic [12:0] REG_LOST_CELLS = 13'h068;
+
+  function automatic logic [12:0] entry_offset(int base, int i, int p);
+    return 13'(base + 4 * (8 * i + p));
+  endfunction
+
+  task automatic pulse_event(cs_bm_iev_e kind, int i, int p);
+    in_event_valid = 1'b1;
+    in_event.kind = kind;
+    in_event.malformed = kind == IEV_MALFORMED ? MAL_NO_SOP : MAL_NONE;
+    in_event.input_idx = INPUT_W'(i);
+    in_event.prio = PRIO_W'(p);
+    @(negedge clk_i);
+    in_event_valid = 1'b0;
+  endtask
+
+  function automatic cs_bm_err_t error_record(cs_bm_err_e code, int where, int prio, int addr,
+                                              int count);
+    cs_bm_err_t record;
+    record.code = code;
+    record.malformed = code == BERR_MALFORMED ? MAL_CUT : MAL_NONE;
+    record.where = INPUT_W'(where);
+    record.prio = PRIO_W'(prio);
+    record.addr = ADDR_W'(addr);
+    record.count = COUNT_W'(count);
+    return record;
+  endfunction
+
+  task automatic case_status();
+    int i = NI - 1;
+    int p = NP - 1;
+    int q = 8 * (NPORT - 1) + NP - 1;
+    logic [31:0] value;
+
+    // Counters of one input and priority
+    repeat (3) pulse_event(IEV_ADMIT, i, p);
+    pulse_event(IEV_LOSSY, i, p);
+    pulse_event(IEV_HEADROOM, i, p);
+    pulse_event(IEV_CREDIT, i, p);
+    repeat (2) pulse_event(IEV_MALFORMED, i, 0);
+    pulse_event(IEV_DISABLED, i, 0);
+    pulse_event(IEV_ADMIT, 0, 0);
+    xoff[i][p] = 1'b1;
+    occ.headroom_use[i][p] = 14'd5;
+    @(negedge clk_i);
+    xoff[i][p] = 1'b0;
+    occ.headroom_use[i][p] = 14'd3;
+    @(negedge clk_i);
+    xoff[i][p] = 1'b1;
+    @(negedge clk_i);
+    queue_sbe = 2'b11;
+    free_sbe  = 1'b1;
+    @(negedge clk_i);
+    queue_sbe = 2'b01;
+    free_sbe  = 1'b0;
+    @(negedge clk_i);
+    queue_sbe = 2'b00;
+    repeat (3) @(negedge clk_i);
+    expect_reg(entry_offset('h1000, i, p), 3, "ADMITTED");
+    expect_reg(entry_offset('h1000, 0, 0), 1, "ADMITTED(0,0)");
+    expect_reg(entry_offset('h1100, i, p), 3, "DROPPED");
+    expect_reg(entry_offset('h1200, i, p), 2, "XOFF_COUNT");
+    expect_reg(entry_offset('h1300, i, p), 5, "HEADROOM_PEAK");
+    expect_reg(13'('h1940 + 4 * i), 1, "HEADROOM_OVF");
+    expect_reg(13'('h1980 + 4 * i), 1, "CREDIT_VIOL");
+    expect_reg(13'('h19C0 + 4 * i), 2, "MALFORMED");
+    expect_reg(13'('h1A00 + 4 * i), 1, "DISABLED_DROPS");
+    expect_reg(REG_SBE_LINK, 2, "SBE_LINK");
+    expect_reg(REG_SBE_LINK + 13'd4, 1, "SBE_PKT");
+    expect_reg(REG_SBE_LINK + 13'd8, 1, "SBE_FREE");
+
+    // Occupancy and queue reads, and entries above the configured counts
+    occ.occupancy[i][p] = 14'd11;
+    occ.shared_use[i][p] = 14'd12;
+    occ.input_shared[i] = 14'd13;
+    occ.pool_use = 14'd14;
+    queue_status.cells[q] = 14'd15;
+    queue_status.packets[q] = 14'd16;
+    @(negedge clk_i);
+    expect_reg(entry_offset('h1400, i, p), 11, "OCCUPANCY");
+    expect_reg(entry_offset('h1500, i, p), 12, "SHARED_USE");
+    expect_reg(entry_offset('h1600, i, p), 3, "HEADROOM_USE");
+    expect_reg(13'('h1900 + 4 * i), 13, "INPUT_SHARED");
+    expect_reg(REG_POOL_USE, 14, "POOL_USE");
+    expect_reg(13'('h1700 + 4 * q), 15, "QUEUE_CELLS");
+    expect_reg(13'('h1800 + 4 * q), 16, "QUEUE_PACKETS");
+    if (NP < 8) begin
+      expect_reg(entry_offset('h1000, i, NP), 0, "ADMITTED above the priorities");
+      expect_reg(entry_offset('h1400, 0, NP), 0, "OCCUPANCY above the priorities");
+    end
+    if (NI < 8) begin
+      expect_reg(13'('h19C0 + 4 * NI), 0, "MALFORMED above the inputs");
+    end
+    occ = '0;
+    queue_status.cells = '0;
+    queue_status.packets = '0;
+
+    // A frozen queue
+    write_reg(REG_IRQ_STATUS, 32'h7);
+    write_reg(REG_IRQ_ENABLE, 32'h4);
+    check("irq before a freeze", irq, 0);
+    queue_status.frozen[q] = 1'b1;
+    repeat (2) @(negedge clk_i);
+    check("irq after a freeze", irq, 1);
+    expect_reg(q < 32 ? REG_FROZEN_LO : REG_FROZEN_HI, 32'(1) << (q % 32), "FROZEN");
+    read_reg(REG_STATUS, value);
+    check("STATUS[3] with a frozen queue", value[3], 1);
+    expect_reg(REG_IRQ_STATUS, 4, "IRQ_STATUS after a freeze");
+    write_reg(REG_IRQ_STATUS, 32'h4);
+    check("irq after the clear", irq, 0);
+    queue_status.frozen[q] = 1'b0;
+    write_reg(REG_IRQ_ENABLE, 32'h0);
+
+    // Double-bit errors and lost cells
+    err_valid = 3'b110;
+    err[1] = error_record(BERR_FREE_DBE, 0, 0, 9, 1);
+    err[2] = error_record(BERR_LINK_DBE, NPORT - 1, NP - 1, 33, 7);
+    @(negedge clk_i);
+    err[2] = error_record(BERR_PKT_DBE, 0, 0, 34, 20);
+    err_valid = 3'b100;
+    @(negedge clk_i);
+    err_valid = '0;
+    repeat (3) @(negedge clk_i);
+    expect_reg(REG_SBE_LINK + 13'd12, 1, "DBE_LINK");
+    expect_reg(REG_SBE_LINK + 13'd16, 1, "DBE_PKT");
+    expect_reg(REG_SBE_LINK + 13'd20, 1, "DBE_FREE");
+    expect_reg(REG_LOST_CELLS, 28, "LOST_CELLS");
+    while (1) begin
+      read_reg(REG_LOG_LEVEL, value);
+      if (value == 0) begin
+        break;
+      end
+      write_reg(REG_LOG_POP, 32'h0);
+    end
+  endtask
+
+  // Three reporters in one cycle go in ingress, free list, queue order, and
+  // entries that find the log full are dropped and counted
+  task automatic case_log();
+    int depth = CFG.log_depth;
+    write_reg(REG_IRQ_STATUS, 32'h7);
+    write_reg(REG_IRQ_ENABLE, 32'h3);
+    err_valid = 3'b111;
+    err[0] = error_record(BERR_MALFORMED, NI - 1, 1, 0, 0);
+    err[1] = error_record(BERR_FREE_DBE, 0, 0, 77, 1);
+    err[2] = error_record(BERR_LINK_DBE, NPORT - 1, NP - 1, 1234, 99);
+    @(negedge clk_i);
+    err_valid = '0;
+    repeat (3) @(negedge clk_i);
+    check("irq after logging", irq, 1);
+    expect_reg(REG_LOG_LEVEL, 3, "LOG_LEVEL");
+    expect_reg(REG_IRQ_STATUS, 1, "IRQ_STATUS after logging");
+    expect_reg(REG_STATUS, 32'h5, "STATUS with the log not empty");
+    expect_reg(REG_LOG_INFO, 32'h8000_0000 | (3 << 24) | (3 << 20) | ((NI - 1) << 16) | (1 << 12),
+               "LOG_INFO of the first entry");
+    expect_reg(REG_LOG_DATA, 0, "LOG_DATA of the first entry");
+    write_reg(REG_LOG_POP, 32'h0);
+    expect_reg(REG_LOG_INFO, 32'h8000_0000 | (6 << 24), "LOG_INFO of the second entry");
+    expect_reg(REG_LOG_DATA, (1 << 16) | 77, "LOG_DATA of the second entry");
+    write_reg(REG_LOG_POP, 32'h0, 4'h0);
+    expect_reg(REG_LOG_INFO, 32'h8000_0000 | (4 << 24) | ((NPORT - 1) << 16) | ((NP - 1) << 12),
+               "LOG_INFO of the third entry");
+    expect_reg(REG_LOG_DATA, (99 << 16) | 1234, "LOG_DATA of the third entry");
+    write_reg(REG_LOG_POP, 32'h0);
+    expect_reg(REG_LOG_INFO, 0, "LOG_INFO of the empty log");
+    write_reg(REG_LOG_POP, 32'h0);
+    expect_reg(REG_LOG_LEVEL, 0, "LOG_LEVEL after popping more than it held");
+
+    // Fill the log and overflow it by two
+    for (int entry = 0; entry < depth + 2; entry++) begin
+      err_valid = 3'b001;
+      err[0] = error_record(BERR_HEADROOM, entry % NI, 0, entry, 0);
+      @(negedge clk_i);
+    end
+    err_valid = '0;
+    repeat (3) @(negedge clk_i);
+    expect_reg(REG_LOG_LEVEL, depth, "LOG_LEVEL when full");
+    expect_reg(REG_LOG_DROPPED, 2, "LOG_DROPPED");
+    expect_reg(REG_IRQ_STATUS, 3, "IRQ_STATUS after an overflow");
+    expect_reg(REG_LOG_DATA, 0, "LOG_DATA of the oldest entry");
+    write_reg(REG_IRQ_STATUS, 32'h3);
+    expect_reg(REG_IRQ_STATUS, 0, "IRQ_STATUS after the clear");
+    check("irq after the clear", irq, 0);
+    write_reg(REG_IRQ_ENABLE, 32'h0);
+
+    // A soft reset empties the log and clears the counters
+    write_reg(REG_CMD, 32'(BCMD_SOFT_RESET));
+    while (!init_done) begin
+      @(negedge clk_i);
+    end
+    expect_reg(REG_LOG_LEVEL, 0, "LOG_LEVEL after SOFT_RESET");
+    expect_reg(REG_LOG_DROPPED, 0, "LOG_DROPPED after SOFT_RESET");
+    expect_reg(entry_offset('h1000, NI - 1, NP - 1), 0, "ADMITTED after SOFT_RESET");
+    expect_reg(REG_LOST_CELLS, 0, "LOST_CELLS after SOFT_RESET");
+    expect_reg(entry_offset('h1300, NI - 1, NP - 1), 0, "HEADROOM_PEAK after SOFT_RESET");
+    expect_reg(entry_offset('h1200, NI - 1, NP - 1), 0, "XOFF_COUNT after SOFT_RESET");
+    xoff = '0;
+  endtask
+
   // Every soft reset pulse is followed by exactly INIT_CYCLES cycles of
   // init_done low
   always @(posedge clk_i) begin
@@ -824,24 +1044,30 @@ module tb_cs_bm_csr_env
   // ---------------------------------------------------------------------------
 
   initial begin
-    done_o       = 1'b0;
-    errors_o     = 0;
-    rst_n        = 1'b0;
-    awvalid      = 1'b0;
-    awaddr       = '0;
-    wvalid       = 1'b0;
-    wdata        = '0;
-    wstrb        = '0;
-    bready       = 1'b0;
-    arvalid      = 1'b0;
-    araddr       = '0;
-    rready       = 1'b0;
-    xoff         = '0;
-    occ          = '0;
-    queue_status = '0;
-    staged       = reset_set();
-    active       = reset_set();
-    pool_use     = 0;
+    done_o         = 1'b0;
+    errors_o       = 0;
+    rst_n          = 1'b0;
+    awvalid        = 1'b0;
+    awaddr         = '0;
+    wvalid         = 1'b0;
+    wdata          = '0;
+    wstrb          = '0;
+    bready         = 1'b0;
+    arvalid        = 1'b0;
+    araddr         = '0;
+    rready         = 1'b0;
+    xoff           = '0;
+    occ            = '0;
+    queue_status   = '0;
+    in_event_valid = 1'b0;
+    in_event       = '0;
+    err_valid      = '0;
+    err            = '0;
+    free_sbe       = 1'b0;
+    queue_sbe      = '0;
+    staged         = reset_set();
+    active         = reset_set();
+    pool_use       = 0;
     for (int i = 0; i < 8; i++) begin
       enabled[i] = 1'b0;
       for (int p = 0; p < 8; p++) begin
@@ -860,6 +1086,8 @@ module tb_cs_bm_csr_env
     case_threshold();
     case_busy();
     case_random();
+    case_status();
+    case_log();
     case_commands();
     compare_set(1'b0, staged, "staged at the end");
 
