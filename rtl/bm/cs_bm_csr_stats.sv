@@ -71,7 +71,10 @@ module cs_bm_csr_stats
   cs_bm_in_event_t                                                in_event_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic            [  NUM_INPUT_MAX-1:0][ NUM_PRIO_MAX-1:0]       xoff_q;
+  // Only the rises of the configured entries are counted
+  /* verilator lint_off UNUSEDSIGNAL */
   logic            [  NUM_INPUT_MAX-1:0][ NUM_PRIO_MAX-1:0]       xoff_rise;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic            [                1:0]                          queue_sbe_q;
   logic                                                           free_sbe_q;
   logic                                                           queue_err_valid_q;

@@ -19,14 +19,15 @@ module cs_bm_linkfc
     input  logic                                                    rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                                                    soft_reset_i,
-    // Of the active set only the modes, credits, pause and refresh are read
+    // Of the active set only the modes, credits, pause and refresh are read,
+    // and the enables and XOFF state keep the widths of the largest build
     /* verilator lint_off UNUSEDSIGNAL */
     input  cs_bm_conf_t                                             conf_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic              [NUM_INPUT_MAX-1:0]                   input_enable_i,
     input  logic              [          T_W-1:0]                   t_ns_i,
     // XOFF state of the accounting
     input  logic              [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0] xoff_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Credit returns
     input  logic                                                    free_valid_i,
     // The address of a freed cell is of no use here
