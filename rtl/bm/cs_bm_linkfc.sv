@@ -75,7 +75,9 @@ module cs_bm_linkfc
     logic [NUM_PRIO_MAX-1:0] pause;
     logic [NUM_PRIO_MAX-1:0] pause_q;
     logic                    pfc_input;
-    logic                    pfc_valid_q;
+    logic                    pfc_pending_q;
+    logic                    pfc_changed;
+    logic                    pfc_valid;
     logic                    pfc_take;
     logic                    pfc_take_q;
     logic                    refresh_armed_q;
@@ -90,7 +92,9 @@ module cs_bm_linkfc
 
     assign pfc_input                = !conf_i.credit_mode[i];
     assign pause                    = pfc_input ? xoff_i[i] & conf_i.lossless[i] & PRIO_LIVE : '0;
-    assign pfc_take                 = pfc_valid_q && pfc_tx_ready_i[i];
+    assign pfc_changed              = pause != pause_q;
+    assign pfc_valid                = pfc_pending_q || pfc_changed;
+    assign pfc_take                 = pfc_valid && pfc_tx_ready_i[i];
 
     // The deadline is the take time plus REFRESH_NS. The low half and its
     // carry are added the cycle after the take and the high half is compared
@@ -106,13 +110,13 @@ module cs_bm_linkfc
         refresh_due = !(deadline_high_equal || deadline_high_next_equal)
             || (deadline_high_next_equal && deadline_low_reached);
       end
-      refresh_due = refresh_due && refresh_armed_q && !pfc_valid_q && !pfc_take_q && pause_q != '0;
+      refresh_due = refresh_due && refresh_armed_q && !pfc_valid && !pfc_take_q && pause != '0;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         pause_q              <= '0;
-        pfc_valid_q          <= 1'b0;
+        pfc_pending_q        <= 1'b0;
         pfc_take_q           <= 1'b0;
         refresh_armed_q      <= 1'b0;
         deadline_low_q       <= '0;
@@ -120,9 +124,9 @@ module cs_bm_linkfc
         deadline_high_q      <= '0;
         deadline_high_next_q <= '0;
       end else begin
-        pause_q     <= pause;
-        pfc_valid_q <= (pfc_valid_q && !pfc_tx_ready_i[i]) || pause != pause_q || refresh_due;
-        pfc_take_q  <= pfc_take;
+        pause_q       <= pause;
+        pfc_pending_q <= (pfc_valid && !pfc_tx_ready_i[i]) || refresh_due;
+        pfc_take_q    <= pfc_take;
         if (pfc_take) begin
           refresh_armed_q <= 1'b1;
         end
@@ -135,13 +139,15 @@ module cs_bm_linkfc
       end
     end
 
-    assign pfc_tx_valid_o[i] = pfc_valid_q;
+    // A new state is offered in the cycle it appears, so the unit adds no
+    // cycle to the XOFF latency
+    assign pfc_tx_valid_o[i] = pfc_valid;
 
     always_comb begin
       pfc_tx_o[i] = '0;
       pfc_tx_o[i].class_enable = pfc_input ? conf_i.lossless[i] & PRIO_LIVE : '0;
       for (int p = 0; p < NUM_PRIO_MAX; p++) begin
-        pfc_tx_o[i].pause_time[p] = pause_q[p] ? conf_i.pause_quanta : '0;
+        pfc_tx_o[i].pause_time[p] = pause[p] ? conf_i.pause_quanta : '0;
       end
     end
 
@@ -286,13 +292,13 @@ module cs_bm_linkfc
         pfc_tx_valid_o[i] && !pfc_tx_ready_i[i] |=> pfc_tx_valid_o[i])
     else $error("PFC request of input %0d withdrawn before it was taken", i);
 
-    pfc_follows_state_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-        pause
-    ) != $past(
-        pause_q
-    ) |-> pfc_tx_valid_o[i])
-    else $error("XOFF state of input %0d changed without a PFC request", i);
+    pfc_raised_for_a_reason_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pfc_tx_valid_o[i] && !$past(
+        pfc_tx_valid_o[i] && !pfc_tx_ready_i[i]
+    ) |-> pfc_changed || $past(
+        refresh_due
+    ))
+    else $error("PFC request of input %0d with no change and no refresh due", i);
 
     credit_only_when_live_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) credit_tx_valid_o[i] |-> credit_live)

@@ -82,7 +82,6 @@ module tb_cs_bm_linkfc_env
   bit                  running = 1'b0;
 
   // PFC: the state that the payload must show, and the refresh clock
-  logic          [7:0] pause_now        [NI];
   logic          [7:0] pause_last       [NI];
   bit                  pfc_valid_last   [NI];
   bit                  pfc_taken_last   [NI];
@@ -123,7 +122,6 @@ module tb_cs_bm_linkfc_env
   always @(posedge clk_i) begin
     if (!rst_n) begin
       for (int i = 0; i < NI; i++) begin
-        pause_now[i]         = '0;
         pause_last[i]        = '0;
         pfc_valid_last[i]    = 1'b0;
         pfc_taken_last[i]    = 1'b0;
@@ -151,13 +149,13 @@ module tb_cs_bm_linkfc_env
     end
   end
 
-  // The payload shows the state of the cycle before. It must be offered in
+  // The payload shows the state of the same cycle. It must be offered in
   // the first cycle that shows a new state, and a request without a new
   // state is a refresh. A refresh is raised in the cycle after t_ns reaches
   // the take time plus REFRESH_NS (as it stands the cycle after the take),
   // and no sooner than three cycles after the take.
   task automatic check_pfc(int i);
-    logic [7:0] shown = pause_now[i];
+    logic [7:0] shown = pause_of(i);
     logic [7:0] class_enable = '0;
     bit changed = shown != pause_last[i];
     bit rising = pfc_valid[i] && (!pfc_valid_last[i] || pfc_taken_last[i]);
@@ -207,7 +205,6 @@ module tb_cs_bm_linkfc_env
       deadline_pending[i] = 1'b1;
     end
     pause_last[i] = shown;
-    pause_now[i]  = pause_of(i);
   endtask
 
   // Sets come first after an enable or a soft reset, in priority order and
