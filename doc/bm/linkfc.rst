@@ -34,30 +34,32 @@ PFC
 ---
 
 The state of input i is ``xoff_i[i]`` masked with the input's lossless bits,
-and all zero on a credit input. It is registered every cycle, and the
-request's payload is formed from that register: ``class_enable`` is the
-lossless mask (0 on a credit input), and ``pause_time[p]`` is
-``PAUSE_QUANTA`` where the registered state has priority p in XOFF and 0
-elsewhere. ``pfc_tx_valid_o`` is set in the same edge that loads a new state,
-so a change of ``xoff_i`` in cycle c shows in cycle c+1 as a raised request
-with the new payload. A request that waits keeps its valid and takes every
-later change into its payload, and a change in the cycle of a take raises the
-request again in the next cycle.
+and all zero on a credit input. The request's payload is formed from it in
+the same cycle: ``class_enable`` is the lossless mask (0 on a credit input),
+and ``pause_time[p]`` is ``PAUSE_QUANTA`` for a priority in XOFF and 0
+elsewhere. The state is also registered, and ``pfc_tx_valid_o`` is high in
+any cycle whose state differs from the registered one, or while a request
+is pending. So a change of ``xoff_i`` in cycle c shows in cycle c as a raised
+request with the new payload, and since ``xoff_i`` comes from a register of
+the accounting unit, the path to the pins is short. A request that is not
+taken stays pending and takes every later change into its payload. A change
+in the cycle after a take raises the request again in that cycle.
 
 The refresh counts from the last taken request. A take in cycle T stores the
 deadline, the take's ``t_ns_i`` plus ``REFRESH_NS`` as it stands in T+1, in
 cycle T+1. From T+2 the unit compares ``t_ns_i`` with it each cycle, and when
-``t_ns_i`` has reached it while no request waits and some priority is in
-XOFF, the request is raised in the next cycle with the current payload. A
+``t_ns_i`` has reached it while no request is offered and some priority is
+in XOFF, the request is raised in the next cycle with the payload of that
+cycle. A
 refresh is therefore raised no sooner than T+3, and one cycle after ``t_ns_i``
 reaches the deadline. To avoid a 64-bit adder the low 32 bits of the deadline
 are added with their carry, and the high half of ``t_ns_i`` is compared for
 equality with the take's high half and with that plus one.
 
-The unit adds one cycle to the XOFF latency. The interface bounds the rise
+The unit adds no cycle to the XOFF latency. The interface bounds the rise
 of the request at six cycles after the ``enq_rsp`` of the sop that crossed
-the level, so the accounting unit's registered XOFF must follow that
-``enq_rsp`` within five cycles.
+the level, and that whole budget is the accounting unit's, from the
+``enq_rsp`` to its registered XOFF.
 
 A soft reset leaves the PFC registers alone. The accounting unit's XOFF state
 falls when it clears, and that change goes out as an XON, so no partner is
@@ -100,7 +102,7 @@ Assertions
 ----------
 
 Each input checks that a PFC request is held until it is taken and is raised
-in the first cycle that shows a new state, that a credit transfer is offered
+only for a new state or a due refresh, that a credit transfer is offered
 only on an enabled credit input and keeps its priority and kind while it
 waits, that a waiting count never goes down and is never zero, that set
 transfers go in priority order, that the quick test for a remaining sum
@@ -116,8 +118,8 @@ for 20,000 cycles of random XOFF changes, returns, enables, mode changes of
 disabled inputs, soft resets, time jumps across 32-bit boundaries and
 random readies, then stalls one sender for 9,000 cycles at two returns a
 cycle so that its sum passes 2^14 - 1, then drains. The bench's own rules
-check the payload and the valid of every PFC request against the state one
-cycle earlier, every refresh against its deadline (neither early nor late),
+check the payload and the valid of every PFC request against the state of
+the same cycle, every refresh against its deadline (neither early nor late),
 the order and counts of the set transfers, the turn of the priorities, and
 that the credits sent never exceed the credits returned and equal them once
 the channels drain.
