@@ -57,8 +57,9 @@ the part that owns the address, and ``rvalid`` rises in the cycle after that.
 So a write whose address and data arrive together in cycle c is applied in
 c+1 and answered in c+2, and a read taken in cycle c is answered in c+3. A
 second write or read is not taken until the response of the first has been
-accepted. The readies are low in reset and rise in the first cycle after the
-first clock edge with ``rst_ni`` high.
+accepted. The readies are gated with ``rst_ni`` itself, so they are low in
+reset and an access presented in the first cycle after reset is taken in
+that cycle.
 
 Every access gets OKAY. The two low address bits are ignored, and an address
 with a bit set above bit 12 reads 0 and ignores writes.

@@ -45,7 +45,6 @@ module cs_bm_csr_axi #(
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
-  logic              running_q;
   logic              aw_held_q;
   logic [AXI_AW-1:0] aw_addr_q;
   logic              w_held_q;
@@ -62,18 +61,10 @@ module cs_bm_csr_axi #(
   logic              ar_take;
   logic              write_take;
 
-  // Readies stay low until the first edge after reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      running_q <= 1'b0;
-    end else begin
-      running_q <= 1'b1;
-    end
-  end
-
-  // Write address and data
-  assign s_axi_awready_o = running_q && !aw_held_q && !b_valid_q;
-  assign s_axi_wready_o  = running_q && !w_held_q && !b_valid_q;
+  // The readies follow the reset pin, so nothing is taken in reset and an
+  // access is taken in the first cycle after it.
+  assign s_axi_awready_o = rst_ni && !aw_held_q && !b_valid_q;
+  assign s_axi_wready_o  = rst_ni && !w_held_q && !b_valid_q;
   assign aw_take         = s_axi_awvalid_i && s_axi_awready_o;
   assign w_take          = s_axi_wvalid_i && s_axi_wready_o;
   assign write_valid_o   = aw_held_q && w_held_q;
@@ -114,7 +105,7 @@ module cs_bm_csr_axi #(
   assign s_axi_bresp_o   = RESP_OKAY;
 
   // Read address and data
-  assign s_axi_arready_o = running_q && !ar_issue_q && !r_wait_q && !r_valid_q;
+  assign s_axi_arready_o = rst_ni && !ar_issue_q && !r_wait_q && !r_valid_q;
   assign ar_take         = s_axi_arvalid_i && s_axi_arready_o;
   assign read_valid_o    = ar_issue_q;
   assign read_addr_o     = ar_addr_q;
