@@ -71,7 +71,10 @@ module cs_bm_csr_stats
   cs_bm_in_event_t                                                in_event_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic            [  NUM_INPUT_MAX-1:0][ NUM_PRIO_MAX-1:0]       xoff_q;
+  // Only the rises of the configured entries are counted
+  /* verilator lint_off UNUSEDSIGNAL */
   logic            [  NUM_INPUT_MAX-1:0][ NUM_PRIO_MAX-1:0]       xoff_rise;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic            [                1:0]                          queue_sbe_q;
   logic                                                           free_sbe_q;
   logic                                                           queue_err_valid_q;
@@ -106,7 +109,7 @@ module cs_bm_csr_stats
     end else begin
       in_event_valid_q  <= in_event_valid_i && !soft_reset_i;
       in_event_q        <= in_event_i;
-      xoff_q            <= soft_reset_i ? '0 : xoff_i;
+      xoff_q            <= xoff_i;
       queue_sbe_q       <= soft_reset_i ? '0 : queue_sbe_i;
       free_sbe_q        <= free_sbe_i && !soft_reset_i;
       queue_err_valid_q <= queue_err_valid_i && !soft_reset_i;
@@ -115,8 +118,8 @@ module cs_bm_csr_stats
     end
   end
 
-  // A rise of xoff is counted against the state held before it, so the first
-  // cycle after a soft reset counts every priority already in XOFF.
+  // The XOFF state is followed through a soft reset, so a priority that
+  // stays in XOFF across it is not counted again
   assign xoff_rise = xoff_i & ~xoff_q;
 
   // Per input and priority
