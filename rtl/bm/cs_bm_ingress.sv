@@ -99,12 +99,12 @@ module cs_bm_ingress
     logic [PRIO_W-1:0] prio;
     logic [PORT_W-1:0] port;
     logic [LEN_W-1:0]  length;
-  } fields_t;
+  } cell_fields_t;
 
   typedef struct packed {
     logic               flush;
     logic [INPUT_W-1:0] input_idx;
-    fields_t            fields;
+    cell_fields_t       cell_fields;
     logic               credit_input;
     logic               depends;
     outcome_t           stored_outcome;
@@ -126,17 +126,17 @@ module cs_bm_ingress
   // Stage 0: queues, credits and the arbiter
   // ---------------------------------------------------------------------------
 
-  cell_t   [  NUM_INPUT-1:0]               head;
-  logic    [  NUM_INPUT-1:0]               empty;
-  logic    [  NUM_INPUT-1:0]               full;
-  logic    [  NUM_INPUT-1:0][CREDIT_W-1:0] stored;
-  logic    [  NUM_INPUT-1:0]               pop;
-  logic                                    take;
-  logic    [INPUT_IDX_W-1:0]               winner;
-  logic    [INPUT_IDX_W-1:0]               round_robin_q;
-  logic                                    bubble_q;
-  logic                                    loaded_q;
-  fields_t                                 head_fields;
+  cell_t        [  NUM_INPUT-1:0]               head;
+  logic         [  NUM_INPUT-1:0]               empty;
+  logic         [  NUM_INPUT-1:0]               full;
+  logic         [  NUM_INPUT-1:0][CREDIT_W-1:0] stored;
+  logic         [  NUM_INPUT-1:0]               pop;
+  logic                                         take;
+  logic         [INPUT_IDX_W-1:0]               winner;
+  logic         [INPUT_IDX_W-1:0]               round_robin_q;
+  logic                                         bubble_q;
+  logic                                         loaded_q;
+  cell_fields_t                                 head_fields;
 
   for (genvar i = 0; i < NUM_INPUT; i++) begin : g_queue
     logic                granted_q;
@@ -207,9 +207,9 @@ module cs_bm_ingress
   assign head_fields.length = head[winner].length;
 
   // Stage 1 register
-  logic                  stage1_valid_q;
-  logic    [INPUT_W-1:0] stage1_input_q;
-  fields_t               stage1_cell_q;
+  logic                       stage1_valid_q;
+  logic         [INPUT_W-1:0] stage1_input_q;
+  cell_fields_t               stage1_cell_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,32 +240,32 @@ module cs_bm_ingress
   // Stage 1: classification
   // ---------------------------------------------------------------------------
 
-  phase_e                     phase_q         [NUM_INPUT];
-  logic                       skip_credit_q   [NUM_INPUT];
-  logic     [     PORT_W-1:0] packet_port_q   [NUM_INPUT];
-  logic     [     PRIO_W-1:0] packet_prio_q   [NUM_INPUT];
-  logic     [      LEN_W-1:0] packet_length_q [NUM_INPUT];
-  logic     [    CELLS_W-1:0] packet_cells_q  [NUM_INPUT];
-  logic     [    CELLS_W-1:0] seen_q          [NUM_INPUT];
-  logic                       stored_q        [NUM_INPUT];
+  phase_e                         phase_q         [NUM_INPUT];
+  logic                           skip_credit_q   [NUM_INPUT];
+  logic         [     PORT_W-1:0] packet_port_q   [NUM_INPUT];
+  logic         [     PRIO_W-1:0] packet_prio_q   [NUM_INPUT];
+  logic         [      LEN_W-1:0] packet_length_q [NUM_INPUT];
+  logic         [    CELLS_W-1:0] packet_cells_q  [NUM_INPUT];
+  logic         [    CELLS_W-1:0] seen_q          [NUM_INPUT];
+  logic                           stored_q        [NUM_INPUT];
 
-  logic     [INPUT_IDX_W-1:0] in1;
-  fields_t                    cell1;
-  logic                       enabled;
-  logic                       length_bad;
-  logic                       index_bad;
-  logic     [    CELLS_W-1:0] cells1;
-  phase_e                     phase1;
-  logic     [    CELLS_W-1:0] packet_cells1;
-  logic     [    CELLS_W-1:0] seen1;
-  logic     [    CELLS_W-1:0] position1;
-  logic                       beyond1;
-  outcome_t                   stored_outcome;
-  outcome_t                   dropped_outcome;
-  next_t                      stored_next;
-  next_t                      dropped_next;
-  next_t                      next1;
-  logic                       packet_stored1;
+  logic         [INPUT_IDX_W-1:0] in1;
+  cell_fields_t                   cell1;
+  logic                           enabled;
+  logic                           length_bad;
+  logic                           index_bad;
+  logic         [    CELLS_W-1:0] cells1;
+  phase_e                         phase1;
+  logic         [    CELLS_W-1:0] packet_cells1;
+  logic         [    CELLS_W-1:0] seen1;
+  logic         [    CELLS_W-1:0] position1;
+  logic                           beyond1;
+  outcome_t                       stored_outcome;
+  outcome_t                       dropped_outcome;
+  next_t                          stored_next;
+  next_t                          dropped_next;
+  next_t                          next1;
+  logic                           packet_stored1;
 
   assign in1 = input_index(stage1_input_q);
   assign cell1 = stage1_cell_q;
@@ -468,7 +468,7 @@ module cs_bm_ingress
     snap_o.cells = cells1;
     if (!stage1_valid_q) begin
       snap_o.input_idx = stage2_q.input_idx;
-      snap_o.prio = stage2_q.fields.prio;
+      snap_o.prio = stage2_q.cell_fields.prio;
     end
   end
 
@@ -490,7 +490,7 @@ module cs_bm_ingress
   always_ff @(posedge clk_i) begin
     stage2_q.flush <= soft_reset_i;
     stage2_q.input_idx <= stage1_input_q;
-    stage2_q.fields <= cell1;
+    stage2_q.cell_fields <= cell1;
     stage2_q.credit_input <= credit_mode_i[stage1_input_q];
     stage2_q.depends <= (phase1 == PH_PACKET);
     stage2_q.stored_outcome <= stored_outcome;
@@ -593,10 +593,10 @@ module cs_bm_ingress
     append.bad = outcome2.bad;
     if (outcome2.action == ACT_ADMIT) begin
       append_valid  = admitted && outcome2.append;
-      append.port   = stage2_q.fields.port;
-      append.prio   = stage2_q.fields.prio;
+      append.port   = stage2_q.cell_fields.port;
+      append.prio   = stage2_q.cell_fields.prio;
       append.first  = ahead_q[in2];
-      append.length = stage2_q.fields.length;
+      append.length = stage2_q.cell_fields.length;
     end else begin
       append_valid  = live2 && outcome2.append;
       append.port   = stage2_q.packet_port;
@@ -611,10 +611,10 @@ module cs_bm_ingress
   always_comb begin
     in_event = '0;
     in_event.input_idx = stage2_q.input_idx;
-    in_event.prio = stage2_q.fields.prio;
+    in_event.prio = stage2_q.cell_fields.prio;
     err = '0;
     err.where = stage2_q.input_idx;
-    err.prio = stage2_q.fields.prio;
+    err.prio = stage2_q.cell_fields.prio;
     err.code = BERR_NONE;
     if (outcome2.action == ACT_ADMIT) begin
       event_valid = admit_op;
@@ -640,7 +640,7 @@ module cs_bm_ingress
   end
 
   assign credit_back = live2 && (outcome2.action == ACT_DISCARD) && outcome2.credit_back
-      && stage2_q.credit_input && (int'(stage2_q.fields.prio) < int'(CFG.num_prio));
+      && stage2_q.credit_input && (int'(stage2_q.cell_fields.prio) < int'(CFG.num_prio));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -670,7 +670,7 @@ module cs_bm_ingress
     in_event_o <= in_event;
     err_o <= err;
     credit_ret_o.input_idx <= stage2_q.input_idx;
-    credit_ret_o.prio <= stage2_q.fields.prio;
+    credit_ret_o.prio <= stage2_q.cell_fields.prio;
   end
 
   // Assertions
@@ -687,21 +687,21 @@ module cs_bm_ingress
 
   one_take_a :
   assert property ($onehot0(pop))
-  else $error("more than one fields taken");
+  else $error("more than one cell taken");
 
   no_take_before_init_a :
   assert property (take |-> init_done_i && loaded_q)
-  else $error("fields taken before init_done");
+  else $error("cell taken before init_done");
 
   answer_follows_take_a :
   assert property (take |-> ##3 enq_rsp_valid_o && enq_rsp_o.input_idx == $past(
       INPUT_W'(winner), 3
   ))
-  else $error("fields taken without its answer three cycles later");
+  else $error("cell taken without its answer three cycles later");
 
   answer_has_take_a :
   assert property (enq_rsp_valid_o |-> $past(take, 3))
-  else $error("answer without a taken fields");
+  else $error("answer without a taken cell");
 
   address_available_a :
   assert property (free_take_o |-> free_ready_i)
@@ -709,11 +709,11 @@ module cs_bm_ingress
 
   stored_after_load_a :
   assert property (stored2 |-> loaded_q)
-  else $error("fields stored before every input holds an address");
+  else $error("cell stored before every input holds an address");
 
   follow_slot_free_a :
   assert property (follow_q |-> !stage2_valid_q)
-  else $error("release of a cut sop met a fields in stage 2");
+  else $error("release of a cut sop met a cell in stage 2");
 
   for (genvar i = 0; i < NUM_INPUT; i++) begin : g_credit_check
     // Credits held by the sender: a credit pulsed in cycle k can be spent
@@ -731,11 +731,11 @@ module cs_bm_ingress
 
     transfer_without_credit_a :
     assert property (cell_valid_i[i] |-> outstanding_q != '0)
-    else $error("input %0d sent a fields without a credit", i);
+    else $error("input %0d sent a cell without a credit", i);
 
     queue_overflow_a :
     assert property (cell_valid_i[i] && full[i] |-> pop[i])
-    else $error("input %0d fields queue overflow", i);
+    else $error("input %0d cell queue overflow", i);
 
     credits_conserved_a :
     assert property (g_queue[i].granted_q |-> (CREDIT_W + 1)'(g_queue[i].owed_q)
