@@ -22,9 +22,11 @@ module cs_bm_account
     input cs_bm_conf_t conf_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Target of the operation in the decision stage next cycle, with the
-    // cells of its packet if it is an admission
-    input cs_bm_admit_t snap_i,
+    // Target of the operation in the decision stage next cycle, and the cell
+    // in stage 1 as an admission of its packet
+    input logic         [INPUT_W-1:0] target_input_i,
+    input logic         [ PRIO_W-1:0] target_prio_i,
+    input cs_bm_admit_t               check_i,
 
     // Decision stage
     input  logic                          op_admit_i,
@@ -71,8 +73,8 @@ module cs_bm_account
     logic [COUNT_W-1:0] in_shared;
   } op_record_t;
 
-  // One cell freed; same marks a free on the target of an admission that is
-  // written with it
+  // One cell freed; same marks a free on the target of the operation, which
+  // is written with it
   typedef struct packed {
     logic               valid;
     logic               same;
@@ -163,22 +165,34 @@ module cs_bm_account
   // Snapshot stage
   // ---------------------------------------------------------------------------
 
-  logic [INPUT_W-1:0] snap_input;
-  logic [PRIO_W-1:0] snap_prio;
-  forward_t snap_forward;
-  logic [COUNT_W-1:0] snap_occ_now;
-  logic [COUNT_W-1:0] snap_shared_now;
-  logic [COUNT_W-1:0] snap_hdr_now;
-  logic [COUNT_W-1:0] snap_in_shared_now;
-  logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0] min_table;
-  logic [COUNT_W-1:0] snap_min;
-  logic [COUNT_W-1:0] snap_headroom;
-  logic [COUNT_W-1:0] snap_credits;
-  sum_t snap_cells;
-  sum_t snap_reserved;
+  // The operation's target gets its counters as they will stand in the
+  // decision stage. The admission checks are summed for the cell's own
+  // priority, which is known early, and only an admission uses them, whose
+  // target is that same priority.
+  // A target needs no pool term here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  forward_t target_forward_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sum_t target_occ_now;
+  sum_t target_shared_now;
+  sum_t target_hdr_now;
+  sum_t target_in_shared_now;
 
-  // Snapshot of the target as the counters will stand in the decision stage,
-  // and the admission checks up to the record that is then still in flight
+  logic [INPUT_W-1:0] check_input;
+  logic [PRIO_W-1:0] check_prio;
+  forward_t check_forward;
+  sum_t check_occ;
+  sum_t check_shared;
+  sum_t check_hdr;
+  sum_t check_in_shared;
+  sum_t check_pool;
+  sum_t check_reserved;
+  sum_t check_need;
+  logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0] min_table;
+  sum_t check_min;
+  sum_t check_headroom;
+  sum_t check_credits;
+
   logic [INPUT_W-1:0] target_input_q;
   logic [PRIO_W-1:0] target_prio_q;
   logic [CELLS_W-1:0] target_cells_q;
@@ -188,6 +202,8 @@ module cs_bm_account
   sum_t base_shared_q;
   sum_t base_hdr_q;
   sum_t base_in_shared_q;
+
+  // Each check passes at or below zero
   sum_t check_credit_q;
   sum_t check_fit_q;
   sum_t check_over_q;
@@ -195,75 +211,69 @@ module cs_bm_account
   sum_t check_input_q;
   sum_t check_hdr_q;
 
-  assign snap_input = snap_i.input_idx;
-  assign snap_prio = snap_i.prio;
-  assign snap_forward = forward(op_record_q, free_record_q, snap_input, snap_prio);
-
-  assign snap_occ_now = occ_q[input_index(snap_input)][prio_index(snap_prio)];
-  assign snap_shared_now = shared_q[input_index(snap_input)][prio_index(snap_prio)];
-  assign snap_hdr_now = hdr_q[input_index(snap_input)][prio_index(snap_prio)];
-  assign snap_in_shared_now = in_shared_q[input_index(snap_input)];
-  assign min_table = conf_i.min;
-  assign snap_min = min_table[snap_input][snap_prio];
-  assign snap_headroom = conf_i.headroom[snap_input][snap_prio];
-  assign snap_credits = conf_i.credits[snap_input][snap_prio];
-  assign snap_cells = widen_cells(snap_i.cells);
-
-  // Reserved use occ - shared - hdr with the records in flight
-  assign snap_reserved = widen(
-      snap_occ_now
-  ) + snap_forward.occ - sum_t'(snap_forward.free_occ) - widen(
-      snap_shared_now
-  ) - snap_forward.shared + sum_t'(snap_forward.free_shared) - widen(
-      snap_hdr_now
-  ) - snap_forward.hdr + sum_t'(snap_forward.free_hdr);
+  // Operation target
+  assign target_forward_next = forward(op_record_q, free_record_q, target_input_i, target_prio_i);
+  assign target_occ_now = widen(occ_q[input_index(target_input_i)][prio_index(target_prio_i)]);
+  assign target_shared_now = widen(
+      shared_q[input_index(target_input_i)][prio_index(target_prio_i)]
+  );
+  assign target_hdr_now = widen(hdr_q[input_index(target_input_i)][prio_index(target_prio_i)]);
+  assign target_in_shared_now = widen(in_shared_q[input_index(target_input_i)]);
 
   always_ff @(posedge clk_i) begin
-    target_input_q <= snap_input;
-    target_prio_q <= snap_prio;
-    target_cells_q <= snap_i.cells;
-    target_credit_q <= conf_i.credit_mode[snap_input];
-    target_lossless_q <= conf_i.lossless[snap_input][snap_prio];
+    target_input_q <= target_input_i;
+    target_prio_q <= target_prio_i;
+    base_occ_q <= target_occ_now + target_forward_next.occ - sum_t'(target_forward_next.free_occ);
+    base_shared_q <= target_shared_now + target_forward_next.shared
+        - sum_t'(target_forward_next.free_shared);
+    base_hdr_q <= target_hdr_now + target_forward_next.hdr - sum_t'(target_forward_next.free_hdr);
+    base_in_shared_q <= target_in_shared_now + target_forward_next.in_shared
+        - sum_t'(target_forward_next.free_in_shared);
+  end
 
-    base_occ_q <= widen(snap_occ_now) + snap_forward.occ - sum_t'(snap_forward.free_occ);
-    base_shared_q <= widen(
-        snap_shared_now
-    ) + snap_forward.shared - sum_t'(snap_forward.free_shared);
-    base_hdr_q <= widen(snap_hdr_now) + snap_forward.hdr - sum_t'(snap_forward.free_hdr);
-    base_in_shared_q <= widen(
-        snap_in_shared_now
-    ) + snap_forward.in_shared - sum_t'(snap_forward.free_in_shared);
+  // Admission checks
+  assign check_input = check_i.input_idx;
+  assign check_prio = check_i.prio;
+  assign check_forward = forward(op_record_q, free_record_q, check_input, check_prio);
 
-    // Each check passes at or below zero
-    check_credit_q <= widen(
-        snap_occ_now
-    ) + snap_forward.occ - sum_t'(snap_forward.free_occ) + snap_cells - widen(
-        snap_credits
-    );
-    check_fit_q <= snap_reserved + snap_cells - widen(snap_min);
-    check_over_q <= snap_reserved - widen(snap_min);
-    check_pool_q <= widen(
-        pool_q
-    ) + snap_forward.pool - sum_t'(snap_forward.free_pool) + snap_reserved + snap_cells - widen(
-        snap_min
-    ) - widen(
+  assign check_occ = widen(occ_q[input_index(check_input)][prio_index(check_prio)]);
+  assign check_shared = widen(shared_q[input_index(check_input)][prio_index(check_prio)]);
+  assign check_hdr = widen(hdr_q[input_index(check_input)][prio_index(check_prio)]);
+  assign check_in_shared = widen(in_shared_q[input_index(check_input)]);
+  assign check_pool = widen(pool_q);
+
+  assign min_table = conf_i.min;
+  assign check_min = widen(min_table[check_input][check_prio]);
+  assign check_headroom = widen(conf_i.headroom[check_input][check_prio]);
+  assign check_credits = widen(conf_i.credits[check_input][check_prio]);
+  assign check_need = widen_cells(check_i.cells) - check_min;
+
+  // Reserved use occ - shared - hdr with the records in flight
+  assign check_reserved = check_occ + check_forward.occ - sum_t'(check_forward.free_occ)
+      - check_shared - check_forward.shared + sum_t'(check_forward.free_shared) - check_hdr
+      - check_forward.hdr + sum_t'(check_forward.free_hdr);
+
+  always_ff @(posedge clk_i) begin
+    target_cells_q <= check_i.cells;
+    target_credit_q <= conf_i.credit_mode[check_input];
+    target_lossless_q <= conf_i.lossless[check_input][check_prio];
+
+    check_credit_q <= check_occ + check_forward.occ - sum_t'(check_forward.free_occ) + widen_cells(
+        check_i.cells
+    ) - check_credits;
+    check_fit_q <= check_reserved + check_need;
+    check_over_q <= check_reserved - check_min;
+    check_pool_q <= check_pool + check_forward.pool - sum_t'(check_forward.free_pool)
+        + check_reserved + check_need - widen(
         conf_i.t_h
     );
-    check_input_q <= widen(
-        snap_in_shared_now
-    ) + snap_forward.in_shared - sum_t'(snap_forward.free_in_shared) + snap_reserved + snap_cells -
-        widen(
-        snap_min
-    ) - widen(
+    check_input_q <= check_in_shared + check_forward.in_shared
+        - sum_t'(check_forward.free_in_shared) + check_reserved + check_need
+        - widen(
         conf_i.t_h_n
     );
-    check_hdr_q <= widen(
-        snap_hdr_now
-    ) + snap_forward.hdr - sum_t'(snap_forward.free_hdr) + snap_reserved + snap_cells - widen(
-        snap_min
-    ) - widen(
-        snap_headroom
-    );
+    check_hdr_q <= check_hdr + check_forward.hdr - sum_t'(check_forward.free_hdr)
+        + check_reserved + check_need - check_headroom;
   end
 
   // ---------------------------------------------------------------------------
@@ -333,8 +343,7 @@ module cs_bm_account
   assign decision_o.kind = admit_kind;
 
   // Release of a cut packet's cells, headroom first, then shared, then
-  // reserved. A free on the same target in this cycle is released with them.
-  logic merge_free;
+  // reserved. A free on the same target in this cycle goes after it.
   sum_t release_count;
   sum_t hdr_left;
   sum_t both_left;
@@ -345,9 +354,7 @@ module cs_bm_account
   sum_t release_hdr;
   sum_t release_shared;
 
-  assign merge_free = op_release_i && free_valid_i && (free_input_i == target_input_q)
-      && (free_prio_i == target_prio_q);
-  assign release_count = widen_cells(release_cells_i) + sum_t'(merge_free);
+  assign release_count = widen_cells(release_cells_i);
 
   assign target_occ = base_occ_q + target_forward.occ - sum_t'(target_forward.free_occ);
   assign target_hdr = base_hdr_q + target_forward.hdr - sum_t'(target_forward.free_hdr);
@@ -422,16 +429,21 @@ module cs_bm_account
     end
 
     free_record = '0;
-    free_record.valid = free_valid_i && !merge_free;
-    free_record.same = op_admit_i && admit && (free_input_i == target_input_q)
+    free_record.valid = free_valid_i;
+    free_record.same = op_record.valid && (free_input_i == target_input_q)
         && (free_prio_i == target_prio_q);
     free_record.input_idx = free_input_i;
     free_record.prio = free_prio_i;
-    // A free on the target of this cycle's admission is released after it,
+    // A free on the target of this cycle's operation is released after it,
     // as the decision did not count the free.
-    free_record.from_hdr = (free_hdr_base != 0) || (free_record.same && to_hdr);
-    free_record.from_shared = !free_record.from_hdr
-        && ((free_shared_base != 0) || (free_record.same && to_shared));
+    if (free_record.same && op_release_i) begin
+      free_record.from_hdr = (hdr_left > 0);
+      free_record.from_shared = (hdr_left <= 0) && (both_left > 0);
+    end else begin
+      free_record.from_hdr = (free_hdr_base != 0) || (free_record.same && to_hdr);
+      free_record.from_shared = !free_record.from_hdr
+          && ((free_shared_base != 0) || (free_record.same && to_shared));
+    end
     free_record.occ = COUNT_W'(free_occ_base);
     free_record.shared = COUNT_W'(free_shared_base);
     free_record.hdr = COUNT_W'(free_hdr_base);
@@ -652,7 +664,8 @@ module cs_bm_account
   else $error("release of %0d cells beyond the occupancy", release_count);
 
   free_counted_a :
-  assert property (free_valid_i |-> free_occ_base > 0)
+  assert property (free_valid_i |-> free_occ_base > ((free_record.same && op_release_i) ?
+      release_count : sum_t'(0)))
   else $error("free of input %0d, priority %0d with no cell counted", free_input_i, free_prio_i);
 
   op_counters_range_a :

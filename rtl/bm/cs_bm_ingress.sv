@@ -33,7 +33,9 @@ module cs_bm_ingress
     input  logic [ADDR_W-1:0] free_addr_i,
     output logic              free_take_o,
 
-    output cs_bm_admit_t                  snap_o,
+    output logic            [INPUT_W-1:0] target_input_o,
+    output logic            [ PRIO_W-1:0] target_prio_o,
+    output cs_bm_admit_t                  check_o,
     output logic                          op_admit_o,
     output logic                          op_release_o,
     output logic            [CELLS_W-1:0] release_cells_o,
@@ -209,6 +211,7 @@ module cs_bm_ingress
   // Stage 1 register
   logic                       stage1_valid_q;
   logic         [INPUT_W-1:0] stage1_input_q;
+  logic         [CELLS_W-1:0] stage1_cells_q;
   cell_fields_t               stage1_cell_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -233,6 +236,7 @@ module cs_bm_ingress
     if (take) begin
       stage1_input_q <= INPUT_W'(winner);
       stage1_cell_q  <= head_fields;
+      stage1_cells_q <= cells_of(head_fields.length);
     end
   end
 
@@ -273,7 +277,7 @@ module cs_bm_ingress
   assign length_bad = (cell1.length < LEN_W'(MIN_LEN)) || (cell1.length > LEN_W'(CFG.max_len));
   assign index_bad = (int'(cell1.port) >= int'(CFG.num_port))
       || (int'(cell1.prio) >= int'(CFG.num_prio));
-  assign cells1 = cells_of(cell1.length);
+  assign cells1 = stage1_cells_q;
   assign phase1 = phase_q[in1];
   assign packet_cells1 = packet_cells_q[in1];
   assign seen1 = seen_q[in1];
@@ -460,17 +464,20 @@ module cs_bm_ingress
   assign next1 = ((phase1 == PH_PACKET) && !packet_stored1) ? dropped_next : stored_next;
 
   // A release targets the packet's priority, an admission the cell's. When
-  // stage 1 is empty after a cut sop, the snapshot is of that sop's target,
-  // for the release that follows it.
+  // stage 1 is empty after a cut sop, the target is that sop's, for the
+  // release that follows it.
   always_comb begin
-    snap_o.input_idx = stage1_input_q;
-    snap_o.prio = ((phase1 == PH_PACKET) && !beyond1) ? packet_prio_q[in1] : cell1.prio;
-    snap_o.cells = cells1;
+    target_input_o = stage1_input_q;
+    target_prio_o  = ((phase1 == PH_PACKET) && !beyond1) ? packet_prio_q[in1] : cell1.prio;
     if (!stage1_valid_q) begin
-      snap_o.input_idx = stage2_q.input_idx;
-      snap_o.prio = stage2_q.cell_fields.prio;
+      target_input_o = stage2_q.input_idx;
+      target_prio_o  = stage2_q.cell_fields.prio;
     end
   end
+
+  assign check_o.input_idx = stage1_input_q;
+  assign check_o.prio = cell1.prio;
+  assign check_o.cells = cells1;
 
   assign op_admit_o = admit_op;
   assign op_release_o = !soft_reset_i && (follow_q || (live2 && (outcome2.action != ACT_ADMIT)

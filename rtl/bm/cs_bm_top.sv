@@ -98,7 +98,9 @@ module cs_bm_top
   logic                                       free_ready;
   logic                [ADDR_W-1:0]           free_addr;
   logic                                       free_take;
-  cs_bm_admit_t                               account_snap;
+  logic                [INPUT_W-1:0]          account_target_input;
+  logic                [PRIO_W-1:0]           account_target_prio;
+  cs_bm_admit_t                               account_check;
   logic                                       account_admit;
   logic                                       account_release;
   logic                [CELLS_W-1:0]          account_release_cells;
@@ -123,7 +125,9 @@ module cs_bm_top
       .free_ready_i      (free_ready),
       .free_addr_i       (free_addr),
       .free_take_o       (free_take),
-      .snap_o            (account_snap),
+      .target_input_o    (account_target_input),
+      .target_prio_o     (account_target_prio),
+      .check_o           (account_check),
       .op_admit_o        (account_admit),
       .op_release_o      (account_release),
       .release_cells_o   (account_release_cells),
@@ -147,7 +151,9 @@ module cs_bm_top
       .rst_ni         (rst_ni),
       .soft_reset_i   (soft_reset),
       .conf_i         (conf),
-      .snap_i         (account_snap),
+      .target_input_i (account_target_input),
+      .target_prio_i  (account_target_prio),
+      .check_i        (account_check),
       .op_admit_i     (account_admit),
       .op_release_i   (account_release),
       .release_cells_i(account_release_cells),
