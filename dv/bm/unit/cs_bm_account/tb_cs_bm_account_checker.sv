@@ -55,7 +55,9 @@ module tb_cs_bm_account_checker
 
   logic                                                  soft_reset;
   cs_bm_conf_t                                           conf;
-  cs_bm_admit_t                                          snap;
+  logic            [      INPUT_W-1:0]                   target_input;
+  logic            [       PRIO_W-1:0]                   target_prio;
+  cs_bm_admit_t                                          check;
   logic                                                  op_admit;
   logic                                                  op_release;
   logic            [      CELLS_W-1:0]                   release_cells;
@@ -73,7 +75,9 @@ module tb_cs_bm_account_checker
       .rst_ni         (rst_ni),
       .soft_reset_i   (soft_reset),
       .conf_i         (conf),
-      .snap_i         (snap),
+      .target_input_i (target_input),
+      .target_prio_i  (target_prio),
+      .check_i        (check),
       .op_admit_i     (op_admit),
       .op_release_i   (op_release),
       .release_cells_i(release_cells),
@@ -402,9 +406,11 @@ module tb_cs_bm_account_checker
       end
     end
 
-    snap.input_idx = INPUT_W'(next_input);
-    snap.prio = PRIO_W'(next_prio);
-    snap.cells = CELLS_W'(next_cells);
+    target_input = INPUT_W'(next_input);
+    target_prio = PRIO_W'(next_prio);
+    check.input_idx = INPUT_W'(next_input);
+    check.prio = PRIO_W'(next_prio);
+    check.cells = CELLS_W'(next_cells);
   endtask
 
   initial begin
@@ -428,7 +434,9 @@ module tb_cs_bm_account_checker
     free_input = '0;
     free_prio = '0;
     soft_reset = 1'b0;
-    snap = '0;
+    target_input = '0;
+    target_prio = '0;
+    check = '0;
     random_conf();
     state = empty_state();
     foreach (xoff_model[i, p]) xoff_model[i][p] = 0;

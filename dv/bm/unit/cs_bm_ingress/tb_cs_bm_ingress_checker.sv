@@ -102,7 +102,9 @@ module tb_cs_bm_ingress_checker
   logic                                                    free_ready;
   logic              [       ADDR_W-1:0]                   free_addr;
   logic                                                    free_take;
-  cs_bm_admit_t                                            snap;
+  logic              [      INPUT_W-1:0]                   target_input;
+  logic              [       PRIO_W-1:0]                   target_prio;
+  cs_bm_admit_t                                            check;
   logic                                                    op_admit;
   logic                                                    op_release;
   logic              [      CELLS_W-1:0]                   release_cells;
@@ -125,7 +127,9 @@ module tb_cs_bm_ingress_checker
       .free_ready_i      (free_ready),
       .free_addr_i       (free_addr),
       .free_take_o       (free_take),
-      .snap_o            (snap),
+      .target_input_o    (target_input),
+      .target_prio_o     (target_prio),
+      .check_o           (check),
       .op_admit_o        (op_admit),
       .op_release_o      (op_release),
       .release_cells_o   (release_cells),
@@ -149,7 +153,9 @@ module tb_cs_bm_ingress_checker
       .rst_ni         (rst_ni),
       .soft_reset_i   (soft_reset),
       .conf_i         (conf),
-      .snap_i         (snap),
+      .target_input_i (target_input),
+      .target_prio_i  (target_prio),
+      .check_i        (check),
       .op_admit_i     (op_admit),
       .op_release_i   (op_release),
       .release_cells_i(release_cells),
