@@ -23,16 +23,17 @@ module cs_bm_account
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Target of the operation in the decision stage next cycle, and the cell
-    // in stage 1 as an admission of its packet
+    // that the ingress takes in this cycle as an admission of its packet
     input logic         [INPUT_W-1:0] target_input_i,
     input logic         [ PRIO_W-1:0] target_prio_i,
-    input cs_bm_admit_t               check_i,
+    input cs_bm_admit_t               take_i,
+    // Cells the operation releases if it is a release, with the target
+    input logic         [CELLS_W-1:0] release_cells_i,
 
     // Decision stage
-    input  logic                          op_admit_i,
-    input  logic                          op_release_i,
-    input  logic            [CELLS_W-1:0] release_cells_i,
-    output cs_bm_decision_t               decision_o,
+    input  logic            op_admit_i,
+    input  logic            op_release_i,
+    output cs_bm_decision_t decision_o,
 
     input logic               free_valid_i,
     input logic [INPUT_W-1:0] free_input_i,
@@ -105,16 +106,16 @@ module cs_bm_account
 
   // The records also carry the base values that only the write stage reads.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic forward_t forward(input op_record_t op, input free_record_t freed,
-                                       input logic [INPUT_W-1:0] input_idx,
-                                       input logic [PRIO_W-1:0] prio);
+  function automatic forward_t forward_matched(input op_record_t op, input free_record_t freed,
+                                               input logic op_input, input logic op_target,
+                                               input logic free_input, input logic free_target);
     forward_t result;
     result = '0;
     if (op.valid) begin
       result.pool = op.shared_delta;
-      if (op.input_idx == input_idx) begin
+      if (op_input) begin
         result.in_shared = op.shared_delta;
-        if (op.prio == prio) begin
+        if (op_target) begin
           result.occ    = op.occ_delta;
           result.shared = op.shared_delta;
           result.hdr    = op.hdr_delta;
@@ -123,9 +124,9 @@ module cs_bm_account
     end
     if (freed.valid) begin
       result.free_pool = freed.from_shared;
-      if (freed.input_idx == input_idx) begin
+      if (free_input) begin
         result.free_in_shared = freed.from_shared;
-        if (freed.prio == prio) begin
+        if (free_target) begin
           result.free_occ    = 1'b1;
           result.free_shared = freed.from_shared;
           result.free_hdr    = freed.from_hdr;
@@ -133,6 +134,19 @@ module cs_bm_account
       end
     end
     return result;
+  endfunction
+
+  function automatic forward_t forward(input op_record_t op, input free_record_t freed,
+                                       input logic [INPUT_W-1:0] input_idx,
+                                       input logic [PRIO_W-1:0] prio);
+    return forward_matched(
+        op,
+        freed,
+        op.input_idx == input_idx,
+        (op.input_idx == input_idx) && (op.prio == prio),
+        freed.input_idx == input_idx,
+        (freed.input_idx == input_idx) && (freed.prio == prio)
+    );
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -178,8 +192,6 @@ module cs_bm_account
   sum_t target_hdr_now;
   sum_t target_in_shared_now;
 
-  logic [INPUT_W-1:0] check_input;
-  logic [PRIO_W-1:0] check_prio;
   forward_t check_forward;
   sum_t check_occ;
   sum_t check_shared;
@@ -202,6 +214,9 @@ module cs_bm_account
   sum_t base_shared_q;
   sum_t base_hdr_q;
   sum_t base_in_shared_q;
+  sum_t release_count_q;
+  sum_t base_hdr_left_q;
+  sum_t base_both_left_q;
 
   // Each check passes at or below zero
   sum_t check_credit_q;
@@ -220,9 +235,33 @@ module cs_bm_account
   assign target_hdr_now = widen(hdr_q[input_index(target_input_i)][prio_index(target_prio_i)]);
   assign target_in_shared_now = widen(in_shared_q[input_index(target_input_i)]);
 
+  // The records formed in this cycle are compared with the next target now,
+  // so that the decision stage reads the hits from flops.
+  logic op_match_input_q;
+  logic op_match_q;
+  logic free_match_input_q;
+  logic free_match_q;
+
+  always_ff @(posedge clk_i) begin
+    op_match_input_q <= (target_input_q == target_input_i);
+    op_match_q <= (target_input_q == target_input_i) && (target_prio_q == target_prio_i);
+    free_match_input_q <= (free_input_i == target_input_i);
+    free_match_q <= (free_input_i == target_input_i) && (free_prio_i == target_prio_i);
+  end
+
   always_ff @(posedge clk_i) begin
     target_input_q <= target_input_i;
     target_prio_q <= target_prio_i;
+    release_count_q <= widen_cells(release_cells_i);
+    base_hdr_left_q <= target_hdr_now + target_forward_next.hdr
+        - sum_t'(target_forward_next.free_hdr) - widen_cells(
+        release_cells_i
+    );
+    base_both_left_q <= target_hdr_now + target_forward_next.hdr
+        - sum_t'(target_forward_next.free_hdr) + target_shared_now + target_forward_next.shared
+        - sum_t'(target_forward_next.free_shared) - widen_cells(
+        release_cells_i
+    );
     base_occ_q <= target_occ_now + target_forward_next.occ - sum_t'(target_forward_next.free_occ);
     base_shared_q <= target_shared_now + target_forward_next.shared
         - sum_t'(target_forward_next.free_shared);
@@ -231,22 +270,73 @@ module cs_bm_account
         - sum_t'(target_forward_next.free_in_shared);
   end
 
-  // Admission checks
-  assign check_input = check_i.input_idx;
-  assign check_prio = check_i.prio;
-  assign check_forward = forward(op_record_q, free_record_q, check_input, check_prio);
-
-  assign check_occ = widen(occ_q[input_index(check_input)][prio_index(check_prio)]);
-  assign check_shared = widen(shared_q[input_index(check_input)][prio_index(check_prio)]);
-  assign check_hdr = widen(hdr_q[input_index(check_input)][prio_index(check_prio)]);
-  assign check_in_shared = widen(in_shared_q[input_index(check_input)]);
-  assign check_pool = widen(pool_q);
+  // Admission checks. The cell taken in this cycle is decoded now, so that
+  // its counters are read through one-hot selects from flops in the next.
+  logic [NUM_INPUT-1:0][NUM_PRIO-1:0] take_select_q;
+  logic [NUM_INPUT-1:0]               take_input_select_q;
+  logic [  CELLS_W-1:0]               take_cells_q;
+  logic [  COUNT_W-1:0]               take_min_q;
+  logic [  COUNT_W-1:0]               take_headroom_q;
+  logic [  COUNT_W-1:0]               take_credits_q;
+  logic                               take_credit_q;
+  logic                               take_lossless_q;
+  logic                               take_op_match_input_q;
+  logic                               take_op_match_q;
+  logic                               take_free_match_input_q;
+  logic                               take_free_match_q;
 
   assign min_table = conf_i.min;
-  assign check_min = widen(min_table[check_input][check_prio]);
-  assign check_headroom = widen(conf_i.headroom[check_input][check_prio]);
-  assign check_credits = widen(conf_i.credits[check_input][check_prio]);
-  assign check_need = widen_cells(check_i.cells) - check_min;
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < NUM_INPUT; i++) begin
+      take_input_select_q[i] <= (take_i.input_idx == INPUT_W'(i));
+      for (int p = 0; p < NUM_PRIO; p++) begin
+        take_select_q[i][p] <= (take_i.input_idx == INPUT_W'(i)) && (take_i.prio == PRIO_W'(p));
+      end
+    end
+    take_cells_q <= take_i.cells;
+    take_min_q <= min_table[take_i.input_idx][take_i.prio];
+    take_headroom_q <= conf_i.headroom[take_i.input_idx][take_i.prio];
+    take_credits_q <= conf_i.credits[take_i.input_idx][take_i.prio];
+    take_credit_q <= conf_i.credit_mode[take_i.input_idx];
+    take_lossless_q <= conf_i.lossless[take_i.input_idx][take_i.prio];
+    take_op_match_input_q <= (target_input_q == take_i.input_idx);
+    take_op_match_q <= (target_input_q == take_i.input_idx) && (target_prio_q == take_i.prio);
+    take_free_match_input_q <= (free_input_i == take_i.input_idx);
+    take_free_match_q <= (free_input_i == take_i.input_idx) && (free_prio_i == take_i.prio);
+  end
+
+  assign check_forward = forward_matched(
+      op_record_q,
+      free_record_q,
+      take_op_match_input_q,
+      take_op_match_q,
+      take_free_match_input_q,
+      take_free_match_q
+  );
+
+  always_comb begin
+    check_occ = '0;
+    check_shared = '0;
+    check_hdr = '0;
+    check_in_shared = '0;
+    for (int i = 0; i < NUM_INPUT; i++) begin
+      if (take_input_select_q[i]) check_in_shared |= widen(in_shared_q[i]);
+      for (int p = 0; p < NUM_PRIO; p++) begin
+        if (take_select_q[i][p]) begin
+          check_occ |= widen(occ_q[i][p]);
+          check_shared |= widen(shared_q[i][p]);
+          check_hdr |= widen(hdr_q[i][p]);
+        end
+      end
+    end
+  end
+
+  assign check_pool = widen(pool_q);
+  assign check_min = widen(take_min_q);
+  assign check_headroom = widen(take_headroom_q);
+  assign check_credits = widen(take_credits_q);
+  assign check_need = widen_cells(take_cells_q) - check_min;
 
   // Reserved use occ - shared - hdr with the records in flight
   assign check_reserved = check_occ + check_forward.occ - sum_t'(check_forward.free_occ)
@@ -254,12 +344,12 @@ module cs_bm_account
       - check_forward.hdr + sum_t'(check_forward.free_hdr);
 
   always_ff @(posedge clk_i) begin
-    target_cells_q <= check_i.cells;
-    target_credit_q <= conf_i.credit_mode[check_input];
-    target_lossless_q <= conf_i.lossless[check_input][check_prio];
+    target_cells_q <= take_cells_q;
+    target_credit_q <= take_credit_q;
+    target_lossless_q <= take_lossless_q;
 
     check_credit_q <= check_occ + check_forward.occ - sum_t'(check_forward.free_occ) + widen_cells(
-        check_i.cells
+        take_cells_q
     ) - check_credits;
     check_fit_q <= check_reserved + check_need;
     check_over_q <= check_reserved - check_min;
@@ -297,7 +387,9 @@ module cs_bm_account
   logic       to_shared;
   logic       to_hdr;
 
-  assign target_forward = forward(op_record_q, free_record_q, target_input_q, target_prio_q);
+  assign target_forward = forward_matched(
+      op_record_q, free_record_q, op_match_input_q, op_match_q, free_match_input_q, free_match_q
+  );
   assign reserved_delta = target_forward.occ - sum_t'(target_forward.free_occ)
       - target_forward.shared + sum_t'(target_forward.free_shared)
       - target_forward.hdr + sum_t'(target_forward.free_hdr);
@@ -347,29 +439,33 @@ module cs_bm_account
   sum_t release_count;
   sum_t hdr_left;
   sum_t both_left;
-  sum_t beyond_hdr;
+  sum_t neg_target_hdr;
+  sum_t neg_target_shared;
   sum_t target_occ;
-  sum_t target_hdr;
-  sum_t target_shared;
-  sum_t release_hdr;
-  sum_t release_shared;
+  logic [COUNT_W-1:0] target_hdr;
+  logic [COUNT_W-1:0] target_shared;
+  sum_t hdr_delta;
+  sum_t shared_delta;
 
-  assign release_count = widen_cells(release_cells_i);
+  assign release_count = release_count_q;
 
   assign target_occ = base_occ_q + target_forward.occ - sum_t'(target_forward.free_occ);
-  assign target_hdr = base_hdr_q + target_forward.hdr - sum_t'(target_forward.free_hdr);
-  assign target_shared = base_shared_q + target_forward.shared - sum_t'(target_forward.free_shared);
-  assign hdr_left = base_hdr_q + target_forward.hdr - sum_t'(target_forward.free_hdr)
-      - release_count;
-  assign both_left = base_hdr_q + target_forward.hdr - sum_t'(target_forward.free_hdr)
-      + base_shared_q + target_forward.shared - sum_t'(target_forward.free_shared)
-      - release_count;
-  assign beyond_hdr = release_count - base_hdr_q - target_forward.hdr
-      + sum_t'(target_forward.free_hdr);
+  assign target_hdr = COUNT_W'(base_hdr_q + target_forward.hdr - sum_t'(target_forward.free_hdr));
+  assign target_shared = COUNT_W'(base_shared_q + target_forward.shared
+                                  - sum_t'(target_forward.free_shared));
+  assign hdr_left = base_hdr_left_q + target_forward.hdr - sum_t'(target_forward.free_hdr);
+  assign both_left = base_both_left_q + target_forward.hdr - sum_t'(target_forward.free_hdr)
+      + target_forward.shared - sum_t'(target_forward.free_shared);
 
-  assign release_hdr = (hdr_left >= 0) ? release_count : target_hdr;
-  assign release_shared = (hdr_left >= 0) ? sum_t'(0) : ((both_left >= 0) ? beyond_hdr :
-                                                          target_shared);
+  // The deltas are selected from values negated beforehand, so that no
+  // adder follows the select. The shared part is release_count - target_hdr,
+  // which is -hdr_left.
+  assign neg_target_hdr = sum_t'(target_forward.free_hdr) - base_hdr_q - target_forward.hdr;
+  assign neg_target_shared = sum_t'(target_forward.free_shared) - base_shared_q
+      - target_forward.shared;
+  assign hdr_delta = (hdr_left >= 0) ? -release_count : neg_target_hdr;
+  assign shared_delta = (hdr_left >= 0) ? sum_t'(0) : ((both_left >= 0) ? hdr_left :
+                                                       neg_target_shared);
 
   // Free split. A free needs no pool term and no shared use of its input.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -414,14 +510,14 @@ module cs_bm_account
     op_record.input_idx = target_input_q;
     op_record.prio = target_prio_q;
     op_record.occ = COUNT_W'(target_occ);
-    op_record.shared = COUNT_W'(target_shared);
-    op_record.hdr = COUNT_W'(target_hdr);
+    op_record.shared = target_shared;
+    op_record.hdr = target_hdr;
     op_record.in_shared = COUNT_W'(base_in_shared_q + target_forward.in_shared
                                    - sum_t'(target_forward.free_in_shared));
     if (op_release_i) begin
       op_record.occ_delta = -release_count;
-      op_record.shared_delta = -release_shared;
-      op_record.hdr_delta = -release_hdr;
+      op_record.shared_delta = shared_delta;
+      op_record.hdr_delta = hdr_delta;
     end else begin
       op_record.occ_delta = widen_cells(target_cells_q);
       op_record.shared_delta = to_shared ? remainder : sum_t'(0);

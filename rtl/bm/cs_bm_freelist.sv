@@ -240,24 +240,32 @@ module cs_bm_freelist
   // Hand-out
   // ---------------------------------------------------------------------------
 
+  // The take comes late in the cycle, so the counter adds it a cycle later
+  // and the next address is the sum of the counter and the last take.
   logic [FRESH_W-1:0] fresh_q;
+  logic               fresh_take_q;
+  logic [FRESH_W-1:0] fresh;
   logic               fresh_left;
 
-  assign fresh_left   = (fresh_q != FRESH_END);
+  assign fresh        = fresh_q + FRESH_W'(fresh_take_q);
+  assign fresh_left   = (fresh != FRESH_END);
   assign prefetch_pop = take_i && !fresh_left;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fresh_q <= '0;
+      fresh_q      <= '0;
+      fresh_take_q <= 1'b0;
     end else if (soft_reset_i) begin
-      fresh_q <= '0;
-    end else if (take_i && fresh_left) begin
-      fresh_q <= fresh_q + 1'b1;
+      fresh_q      <= '0;
+      fresh_take_q <= 1'b0;
+    end else begin
+      fresh_q      <= fresh;
+      fresh_take_q <= take_i && fresh_left;
     end
   end
 
   assign ready_o = fresh_left || (prefetch_count_q != '0);
-  assign addr_o  = fresh_left ? ADDR_W'(fresh_q) : prefetch_q[prefetch_head_q];
+  assign addr_o  = fresh_left ? ADDR_W'(fresh) : prefetch_q[prefetch_head_q];
 
   // Assertions
 `ifndef SYNTHESIS
@@ -326,7 +334,7 @@ module cs_bm_freelist
   end
 
   addresses_conserved_a :
-  assert property (int'(fresh_q) == in_use_q + delay_count + int'(fill_q)
+  assert property (int'(fresh) == in_use_q + delay_count + int'(fill_q)
       + int'(pending_q[0]) + int'(pending_q[1]) + int'(prefetch_count_q) + lost_q)
   else $error("free list lost or duplicated an address");
 `endif

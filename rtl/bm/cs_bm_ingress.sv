@@ -33,12 +33,14 @@ module cs_bm_ingress
     input  logic [ADDR_W-1:0] free_addr_i,
     output logic              free_take_o,
 
+    // Accounting: the cell taken, then the target of the next operation and
+    // its release, then the operation
+    output cs_bm_admit_t                  take_o,
     output logic            [INPUT_W-1:0] target_input_o,
     output logic            [ PRIO_W-1:0] target_prio_o,
-    output cs_bm_admit_t                  check_o,
+    output logic            [CELLS_W-1:0] release_cells_o,
     output logic                          op_admit_o,
     output logic                          op_release_o,
-    output logic            [CELLS_W-1:0] release_cells_o,
     input  cs_bm_decision_t               decision_i,
 
     output logic           link_wr_valid_o,
@@ -139,6 +141,7 @@ module cs_bm_ingress
   logic                                         bubble_q;
   logic                                         loaded_q;
   cell_fields_t                                 head_fields;
+  logic         [    CELLS_W-1:0]               head_cells;
 
   for (genvar i = 0; i < NUM_INPUT; i++) begin : g_queue
     logic                granted_q;
@@ -202,6 +205,7 @@ module cs_bm_ingress
     pop[winner] = take;
   end
 
+  assign head_cells = cells_of(head_fields.length);
   assign head_fields.sop = head[winner].sop;
   assign head_fields.eop = head[winner].eop;
   assign head_fields.prio = head[winner].prio;
@@ -236,7 +240,7 @@ module cs_bm_ingress
     if (take) begin
       stage1_input_q <= INPUT_W'(winner);
       stage1_cell_q  <= head_fields;
-      stage1_cells_q <= cells_of(head_fields.length);
+      stage1_cells_q <= head_cells;
     end
   end
 
@@ -448,7 +452,6 @@ module cs_bm_ingress
   logic                       admitted;
   logic                       stored2;
   logic                       follow_q;
-  logic     [    CELLS_W-1:0] follow_cells_q;
 
   assign in2 = input_index(stage2_q.input_idx);
   assign outcome2 = (stage2_q.depends && !stored_q[in2]) ? stage2_q.dropped_outcome :
@@ -463,26 +466,68 @@ module cs_bm_ingress
   assign packet_stored1 = (admit_op && (in2 == in1)) ? decision_i.admit : stored_q[in1];
   assign next1 = ((phase1 == PH_PACKET) && !packet_stored1) ? dropped_next : stored_next;
 
-  // A release targets the packet's priority, an admission the cell's. When
-  // stage 1 is empty after a cut sop, the target is that sop's, for the
-  // release that follows it.
+  // A release targets the packet's priority, an admission the cell's. We
+  // form the target of the cell taken in stage 0 from its input's state as
+  // stage 1 leaves it, and register it. When nothing is taken after a cut
+  // sop, the target is that sop's, for the release that follows it.
+  logic [INPUT_IDX_W-1:0] winner_idx;
+  logic                   same_as_stage1;
+  logic                   winner_inside_now;
+  logic                   winner_inside_next;
+  logic [     PRIO_W-1:0] winner_packet_prio;
+  logic [     PRIO_W-1:0] target_prio_now;
+  logic [     PRIO_W-1:0] target_prio_next;
+  logic [    INPUT_W-1:0] target_input_q;
+  logic [     PRIO_W-1:0] target_prio_q;
+
+  assign winner_idx = winner;
+  assign same_as_stage1 = stage1_valid_q && (in1 == winner_idx);
+
+  // Input state as it stands, and as stage 1 writes it in this cycle
+  assign winner_inside_now = (phase_q[winner_idx] == PH_PACKET)
+      && (seen_q[winner_idx] < packet_cells_q[winner_idx]);
+  assign target_prio_now = winner_inside_now ? packet_prio_q[winner_idx] : head_fields.prio;
+
   always_comb begin
-    target_input_o = stage1_input_q;
-    target_prio_o  = ((phase1 == PH_PACKET) && !beyond1) ? packet_prio_q[in1] : cell1.prio;
-    if (!stage1_valid_q) begin
-      target_input_o = stage2_q.input_idx;
-      target_prio_o  = stage2_q.cell_fields.prio;
+    if (next1.start) begin
+      winner_inside_next = (next1.phase == PH_PACKET) && (cells1 > CELLS_W'(1));
+      winner_packet_prio = cell1.prio;
+    end else if (next1.advance) begin
+      winner_inside_next = (next1.phase == PH_PACKET) && (position1 < packet_cells1);
+      winner_packet_prio = packet_prio_q[in1];
+    end else begin
+      winner_inside_next = (next1.phase == PH_PACKET) && !beyond1;
+      winner_packet_prio = packet_prio_q[in1];
     end
   end
 
-  assign check_o.input_idx = stage1_input_q;
-  assign check_o.prio = cell1.prio;
-  assign check_o.cells = cells1;
+  assign target_prio_next = !same_as_stage1 ? target_prio_now :
+      (winner_inside_next ? winner_packet_prio : head_fields.prio);
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      target_input_q <= INPUT_W'(winner);
+      target_prio_q  <= target_prio_next;
+    end else begin
+      target_input_q <= stage1_input_q;
+      target_prio_q  <= cell1.prio;
+    end
+  end
+
+  assign target_input_o = target_input_q;
+  assign target_prio_o = target_prio_q;
+
+  // The cell taken now, for the accounting's admission checks a cycle later
+  assign take_o.input_idx = INPUT_W'(winner);
+  assign take_o.prio = head_fields.prio;
+  assign take_o.cells = head_cells;
 
   assign op_admit_o = admit_op;
   assign op_release_o = !soft_reset_i && (follow_q || (live2 && (outcome2.action != ACT_ADMIT)
       && outcome2.release_rest));
-  assign release_cells_o = follow_q ? follow_cells_q : outcome2.release_cells;
+  // The release of a cut sop follows it in the empty slot after it, and its
+  // cells go out with the target, a cycle ahead of the operation.
+  assign release_cells_o = stage1_valid_q ? stored_outcome.release_cells : outcome2.release_cells;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -505,7 +550,6 @@ module cs_bm_ingress
     stage2_q.packet_port <= packet_port_q[in1];
     stage2_q.packet_prio <= packet_prio_q[in1];
     stage2_q.packet_length <= packet_length_q[in1];
-    follow_cells_q <= outcome2.release_cells;
   end
 
   // ---------------------------------------------------------------------------

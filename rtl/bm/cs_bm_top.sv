@@ -100,7 +100,7 @@ module cs_bm_top
   logic                                       free_take;
   logic                [INPUT_W-1:0]          account_target_input;
   logic                [PRIO_W-1:0]           account_target_prio;
-  cs_bm_admit_t                               account_check;
+  cs_bm_admit_t                               account_take;
   logic                                       account_admit;
   logic                                       account_release;
   logic                [CELLS_W-1:0]          account_release_cells;
@@ -127,7 +127,7 @@ module cs_bm_top
       .free_take_o       (free_take),
       .target_input_o    (account_target_input),
       .target_prio_o     (account_target_prio),
-      .check_o           (account_check),
+      .take_o            (account_take),
       .op_admit_o        (account_admit),
       .op_release_o      (account_release),
       .release_cells_o   (account_release_cells),
@@ -153,7 +153,7 @@ module cs_bm_top
       .conf_i         (conf),
       .target_input_i (account_target_input),
       .target_prio_i  (account_target_prio),
-      .check_i        (account_check),
+      .take_i         (account_take),
       .op_admit_i     (account_admit),
       .op_release_i   (account_release),
       .release_cells_i(account_release_cells),

@@ -57,7 +57,7 @@ module tb_cs_bm_account_checker
   cs_bm_conf_t                                           conf;
   logic            [      INPUT_W-1:0]                   target_input;
   logic            [       PRIO_W-1:0]                   target_prio;
-  cs_bm_admit_t                                          check;
+  cs_bm_admit_t                                          take;
   logic                                                  op_admit;
   logic                                                  op_release;
   logic            [      CELLS_W-1:0]                   release_cells;
@@ -77,7 +77,7 @@ module tb_cs_bm_account_checker
       .conf_i         (conf),
       .target_input_i (target_input),
       .target_prio_i  (target_prio),
-      .check_i        (check),
+      .take_i         (take),
       .op_admit_i     (op_admit),
       .op_release_i   (op_release),
       .release_cells_i(release_cells),
@@ -103,6 +103,11 @@ module tb_cs_bm_account_checker
   int                                                        next_input;
   int                                                        next_prio;
   int                                                        next_cells;
+  int                                                        next_release;
+  op_e                                                       after_op;
+  int                                                        after_input;
+  int                                                        after_prio;
+  int                                                        after_cells;
   op_e                                                       last_op;
   int                                                        last_input;
   int                                                        last_prio;
@@ -299,9 +304,8 @@ module tb_cs_bm_account_checker
     bit do_free;
     int tries;
 
-    op_admit = 1'b0;
+    op_admit   = 1'b0;
     op_release = 1'b0;
-    release_cells = '0;
     free_valid = 1'b0;
     soft_reset = 1'b0;
 
@@ -310,6 +314,7 @@ module tb_cs_bm_account_checker
       soft_reset = 1'b1;
       state = empty_state();
       next_op = OP_NONE;
+      after_op = OP_NONE;
       quiet = 4;
       phase_left = 0;
     end else begin
@@ -328,11 +333,9 @@ module tb_cs_bm_account_checker
       release_count = 0;
       if (next_op == OP_ADMIT) begin
         op_admit = 1'b1;
-      end else if (next_op == OP_RELEASE && state.occ[next_input][next_prio] > 0) begin
-        release_count = $urandom_range(
-            1, state.occ[next_input][next_prio] < 8 ? state.occ[next_input][next_prio] : 8);
+      end else if (next_op == OP_RELEASE && next_release > 0) begin
+        release_count = next_release;
         op_release = 1'b1;
-        release_cells = CELLS_W'(release_count);
       end
 
       // A free of a cell counted before this cycle
@@ -391,26 +394,39 @@ module tb_cs_bm_account_checker
       last_input = next_input;
       last_prio = next_prio;
 
-      // Operation of the next cycle, whose target goes to the snapshot now
-      next_op = OP_NONE;
+      // The operation of the next cycle has its target read now, and the one
+      // after it is taken now
+      next_op = after_op;
+      next_input = after_input;
+      next_prio = after_prio;
+      next_cells = after_cells;
+      after_op = OP_NONE;
       if (quiet == 0 && chance(op_percent)) begin
-        next_op = chance(75) ? OP_ADMIT : OP_RELEASE;
+        after_op = chance(75) ? OP_ADMIT : OP_RELEASE;
         if (chance(40)) begin
-          next_input = last_input;
-          next_prio  = last_prio;
+          after_input = next_input;
+          after_prio  = next_prio;
         end else begin
-          next_input = $urandom_range(NI - 1);
-          next_prio  = $urandom_range(NQ - 1);
+          after_input = $urandom_range(NI - 1);
+          after_prio  = $urandom_range(NQ - 1);
         end
-        next_cells = random_cells();
+        after_cells = random_cells();
       end
     end
 
+    // The release goes out with its target, sized on the counters as they
+    // stand after this cycle
+    next_release = 0;
+    if (next_op == OP_RELEASE && state.occ[next_input][next_prio] > 0) begin
+      next_release = $urandom_range(
+          1, state.occ[next_input][next_prio] < 8 ? state.occ[next_input][next_prio] : 8);
+    end
     target_input = INPUT_W'(next_input);
     target_prio = PRIO_W'(next_prio);
-    check.input_idx = INPUT_W'(next_input);
-    check.prio = PRIO_W'(next_prio);
-    check.cells = CELLS_W'(next_cells);
+    release_cells = CELLS_W'(next_release);
+    take.input_idx = INPUT_W'(after_input);
+    take.prio = PRIO_W'(after_prio);
+    take.cells = CELLS_W'(after_cells);
   endtask
 
   initial begin
@@ -425,6 +441,10 @@ module tb_cs_bm_account_checker
     next_input = 0;
     next_prio = 0;
     next_cells = 1;
+    after_op = OP_NONE;
+    after_input = 0;
+    after_prio = 0;
+    after_cells = 1;
     last_op = OP_NONE;
     phase_left = 0;
     op_admit = 1'b0;
@@ -436,7 +456,7 @@ module tb_cs_bm_account_checker
     soft_reset = 1'b0;
     target_input = '0;
     target_prio = '0;
-    check = '0;
+    take = '0;
     random_conf();
     state = empty_state();
     foreach (xoff_model[i, p]) xoff_model[i][p] = 0;
@@ -450,6 +470,7 @@ module tb_cs_bm_account_checker
         free_valid = 1'b0;
         soft_reset = 1'b0;
         next_op = OP_NONE;
+        after_op = OP_NONE;
         quiet = 4;
         state = empty_state();
         history.delete();
@@ -465,9 +486,10 @@ module tb_cs_bm_account_checker
           free_valid = 1'b0;
           soft_reset = 1'b0;
           next_op = OP_NONE;
+          after_op = OP_NONE;
         end
-        // XOFF registered at this edge reads the counters of this cycle
-        // The soft reset also drops the record written at this edge
+        // XOFF registered at this edge reads the counters of this cycle. A soft
+        // reset clears it and drops the record written at this edge.
         if (soft_reset) begin
           foreach (xoff_model[i, p]) xoff_model[i][p] = 0;
           history[0] = state;

@@ -104,7 +104,7 @@ module tb_cs_bm_ingress_checker
   logic                                                    free_take;
   logic              [      INPUT_W-1:0]                   target_input;
   logic              [       PRIO_W-1:0]                   target_prio;
-  cs_bm_admit_t                                            check;
+  cs_bm_admit_t                                            take;
   logic                                                    op_admit;
   logic                                                    op_release;
   logic              [      CELLS_W-1:0]                   release_cells;
@@ -129,7 +129,7 @@ module tb_cs_bm_ingress_checker
       .free_take_o       (free_take),
       .target_input_o    (target_input),
       .target_prio_o     (target_prio),
-      .check_o           (check),
+      .take_o            (take),
       .op_admit_o        (op_admit),
       .op_release_o      (op_release),
       .release_cells_o   (release_cells),
@@ -155,7 +155,7 @@ module tb_cs_bm_ingress_checker
       .conf_i         (conf),
       .target_input_i (target_input),
       .target_prio_i  (target_prio),
-      .check_i        (check),
+      .take_i         (take),
       .op_admit_i     (op_admit),
       .op_release_i   (op_release),
       .release_cells_i(release_cells),
@@ -302,7 +302,7 @@ module tb_cs_bm_ingress_checker
     length = chance(70) ? $urandom_range(64, 300) : $urandom_range(64, CFG.max_len);
     port   = $urandom_range(CFG.num_port - 1);
     prio   = $urandom_range(NQ - 1);
-    kind   = chance(bad_percent) ? $urandom_range(1, 8) : 0;
+    kind   = chance(bad_percent) ? $urandom_range(1, 10) : 0;
     case (kind)
       1: length = chance(50) ? $urandom_range(0, 63) : $urandom_range(CFG.max_len + 1, 16383);
       2: port = $urandom_range(CFG.num_port, 7);
@@ -320,11 +320,20 @@ module tb_cs_bm_ingress_checker
       5: count = cells + $urandom_range(1, 3);
       default: ;
     endcase
+    // A packet that stops before its last cell without eop, so that the next
+    // sop comes inside it
+    if (kind == 9) count = (cells > 1) ? $urandom_range(1, cells - 1) : 1;
     for (int k = 0; k < count; k++) begin
       bit eop;
+      int cell_port;
+      int cell_prio;
       eop = (k == count - 1);
-      if (kind == 6 && k == count - 1) eop = 0;
-      pending_cells[i].push_back(make_cell(k == 0, eop, port, prio, length));
+      if ((kind == 6 || kind == 9) && k == count - 1) eop = 0;
+      // Later cells that name another port and priority, which the block
+      // must not read
+      cell_port = (kind == 10 && k > 0) ? $urandom_range(7) : port;
+      cell_prio = (kind == 10 && k > 0) ? $urandom_range(7) : prio;
+      pending_cells[i].push_back(make_cell(k == 0, eop, cell_port, cell_prio, length));
     end
     // A stray cell without sop
     if (kind == 7) pending_cells[i].push_back(make_cell(0, chance(50), port, prio, length));
