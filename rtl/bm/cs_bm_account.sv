@@ -60,6 +60,77 @@ module cs_bm_account
     return sum_t'(value);
   endfunction
 
+  // a + b == k, tested bit by bit: the sum equals k exactly when the carries
+  // that a, b and k imply agree with the bits of a ^ b ^ k.
+  function automatic logic sum_is(input sum_t a, input sum_t b, input sum_t k);
+    sum_t carries;
+    carries = ((a & b) | ((a | b) & ~k)) << 1;
+    return (a ^ b ^ k) == carries;
+  endfunction
+
+  // Sums of up to twelve terms. Written with + they become ripple chains of
+  // about a nanosecond at the slow corner, which do not fit behind the
+  // counter reads, so we reduce the terms with carry-save adders and finish
+  // with a Sklansky prefix carry network. A term is subtracted as its
+  // complement plus one, and a bit as a word of that bit.
+  localparam int unsigned TERMS = 12;
+
+  function automatic sum_t add_two(input sum_t a, input sum_t b);
+    sum_t propagate_bits;
+    sum_t group_generate;
+    sum_t group_propagate;
+    propagate_bits  = a ^ b;
+    group_generate  = a & b;
+    group_propagate = propagate_bits;
+    for (int level = 0; (1 << level) < SUM_W; level++) begin
+      for (int bit_index = 0; bit_index < SUM_W; bit_index++) begin
+        if (((bit_index >> level) & 1) == 1) begin
+          logic [$clog2(SUM_W)-1:0] low;
+          low = $clog2(SUM_W)'(((bit_index >> level) << level) - 1);
+          group_generate[bit_index] = group_generate[bit_index]
+              | (group_propagate[bit_index] & group_generate[low]);
+          group_propagate[bit_index] = group_propagate[bit_index] & group_propagate[low];
+        end
+      end
+    end
+    return propagate_bits ^ {group_generate[SUM_W-2:0], 1'b0};
+  endfunction
+
+  function automatic void carry_save(input sum_t a, input sum_t b, input sum_t c,
+                                     output sum_t sum_bits, output sum_t carry_bits);
+    sum_bits   = a ^ b ^ c;
+    carry_bits = ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
+  function automatic sum_t add_terms(input sum_t terms[TERMS]);
+    sum_t first [8];
+    sum_t second[6];
+    sum_t third [4];
+    sum_t fourth[3];
+    sum_t fifth [2];
+    for (int k = 0; k < 4; k++) begin
+      carry_save(terms[3*k], terms[3*k+1], terms[3*k+2], first[2*k], first[2*k+1]);
+    end
+    carry_save(first[0], first[1], first[2], second[0], second[1]);
+    carry_save(first[3], first[4], first[5], second[2], second[3]);
+    second[4] = first[6];
+    second[5] = first[7];
+    carry_save(second[0], second[1], second[2], third[0], third[1]);
+    carry_save(second[3], second[4], second[5], third[2], third[3]);
+    carry_save(third[0], third[1], third[2], fourth[0], fourth[1]);
+    fourth[2] = third[3];
+    carry_save(fourth[0], fourth[1], fourth[2], fifth[0], fifth[1]);
+    return add_two(fifth[0], fifth[1]);
+  endfunction
+
+  function automatic sum_t minus_bit(input logic value);
+    return {SUM_W{value}};
+  endfunction
+
+  function automatic sum_t plus_bit(input logic value);
+    return sum_t'(value);
+  endfunction
+
   // Change to one input and priority, written in the cycle after it is formed
   typedef struct packed {
     logic               valid;
@@ -198,8 +269,8 @@ module cs_bm_account
   sum_t check_hdr;
   sum_t check_in_shared;
   sum_t check_pool;
-  sum_t check_reserved;
-  sum_t check_need;
+  logic check_free_reserved;
+  sum_t check_cells;
   logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0] min_table;
   sum_t check_min;
   sum_t check_headroom;
@@ -215,8 +286,6 @@ module cs_bm_account
   sum_t base_hdr_q;
   sum_t base_in_shared_q;
   sum_t release_count_q;
-  sum_t base_hdr_left_q;
-  sum_t base_both_left_q;
 
   // Each check passes at or below zero
   sum_t check_credit_q;
@@ -253,15 +322,6 @@ module cs_bm_account
     target_input_q <= target_input_i;
     target_prio_q <= target_prio_i;
     release_count_q <= widen_cells(release_cells_i);
-    base_hdr_left_q <= target_hdr_now + target_forward_next.hdr
-        - sum_t'(target_forward_next.free_hdr) - widen_cells(
-        release_cells_i
-    );
-    base_both_left_q <= target_hdr_now + target_forward_next.hdr
-        - sum_t'(target_forward_next.free_hdr) + target_shared_now + target_forward_next.shared
-        - sum_t'(target_forward_next.free_shared) - widen_cells(
-        release_cells_i
-    );
     base_occ_q <= target_occ_now + target_forward_next.occ - sum_t'(target_forward_next.free_occ);
     base_shared_q <= target_shared_now + target_forward_next.shared
         - sum_t'(target_forward_next.free_shared);
@@ -275,11 +335,6 @@ module cs_bm_account
   logic [NUM_INPUT-1:0][NUM_PRIO-1:0] take_select_q;
   logic [NUM_INPUT-1:0]               take_input_select_q;
   logic [  CELLS_W-1:0]               take_cells_q;
-  logic [  COUNT_W-1:0]               take_min_q;
-  logic [  COUNT_W-1:0]               take_headroom_q;
-  logic [  COUNT_W-1:0]               take_credits_q;
-  logic                               take_credit_q;
-  logic                               take_lossless_q;
   logic                               take_op_match_input_q;
   logic                               take_op_match_q;
   logic                               take_free_match_input_q;
@@ -295,11 +350,6 @@ module cs_bm_account
       end
     end
     take_cells_q <= take_i.cells;
-    take_min_q <= min_table[take_i.input_idx][take_i.prio];
-    take_headroom_q <= conf_i.headroom[take_i.input_idx][take_i.prio];
-    take_credits_q <= conf_i.credits[take_i.input_idx][take_i.prio];
-    take_credit_q <= conf_i.credit_mode[take_i.input_idx];
-    take_lossless_q <= conf_i.lossless[take_i.input_idx][take_i.prio];
     take_op_match_input_q <= (target_input_q == take_i.input_idx);
     take_op_match_q <= (target_input_q == take_i.input_idx) && (target_prio_q == take_i.prio);
     take_free_match_input_q <= (free_input_i == take_i.input_idx);
@@ -314,6 +364,32 @@ module cs_bm_account
       take_free_match_input_q,
       take_free_match_q
   );
+
+  // Pool sizes of the sop, through the one-hot selects
+  logic [COUNT_W-1:0] take_min;
+  logic [COUNT_W-1:0] take_headroom;
+  logic [COUNT_W-1:0] take_credits;
+  logic               take_credit;
+  logic               take_lossless;
+
+  always_comb begin
+    take_min = '0;
+    take_headroom = '0;
+    take_credits = '0;
+    take_credit = 1'b0;
+    take_lossless = 1'b0;
+    for (int i = 0; i < NUM_INPUT; i++) begin
+      if (take_input_select_q[i]) take_credit |= conf_i.credit_mode[i];
+      for (int p = 0; p < NUM_PRIO; p++) begin
+        if (take_select_q[i][p]) begin
+          take_min |= min_table[i][p];
+          take_headroom |= conf_i.headroom[i][p];
+          take_credits |= conf_i.credits[i][p];
+          take_lossless |= conf_i.lossless[i][p];
+        end
+      end
+    end
+  end
 
   always_comb begin
     check_occ = '0;
@@ -333,37 +409,119 @@ module cs_bm_account
   end
 
   assign check_pool = widen(pool_q);
-  assign check_min = widen(take_min_q);
-  assign check_headroom = widen(take_headroom_q);
-  assign check_credits = widen(take_credits_q);
-  assign check_need = widen_cells(take_cells_q) - check_min;
-
-  // Reserved use occ - shared - hdr with the records in flight
-  assign check_reserved = check_occ + check_forward.occ - sum_t'(check_forward.free_occ)
-      - check_shared - check_forward.shared + sum_t'(check_forward.free_shared) - check_hdr
-      - check_forward.hdr + sum_t'(check_forward.free_hdr);
+  assign check_min = widen(take_min);
+  assign check_headroom = widen(take_headroom);
+  assign check_credits = widen(take_credits);
+  // The free of the record in flight leaves the reserved pool when it takes
+  // neither headroom nor shared cells.
+  assign check_free_reserved = check_forward.free_occ && !check_forward.free_shared
+      && !check_forward.free_hdr;
+  assign check_cells = widen_cells(take_cells_q);
 
   always_ff @(posedge clk_i) begin
     target_cells_q <= take_cells_q;
-    target_credit_q <= take_credit_q;
-    target_lossless_q <= take_lossless_q;
+    target_credit_q <= take_credit;
+    target_lossless_q <= take_lossless;
 
-    check_credit_q <= check_occ + check_forward.occ - sum_t'(check_forward.free_occ) + widen_cells(
-        take_cells_q
-    ) - check_credits;
-    check_fit_q <= check_reserved + check_need;
-    check_over_q <= check_reserved - check_min;
-    check_pool_q <= check_pool + check_forward.pool - sum_t'(check_forward.free_pool)
-        + check_reserved + check_need - widen(
-        conf_i.t_h
+    // Each check is the reserved use occ - shared - hdr with the records in
+    // flight, plus n - MIN, plus the counter it tests less its limit. In the
+    // headroom check hdr drops out.
+    check_credit_q <= add_terms(
+        '{
+            check_occ,
+            check_forward.occ,
+            minus_bit(check_forward.free_occ),
+            check_cells,
+            ~check_credits,
+            sum_t'(1),
+            '0,
+            '0,
+            '0,
+            '0,
+            '0,
+            '0
+        }
     );
-    check_input_q <= check_in_shared + check_forward.in_shared
-        - sum_t'(check_forward.free_in_shared) + check_reserved + check_need
-        - widen(
-        conf_i.t_h_n
+    check_fit_q <= add_terms(
+        '{
+            check_occ,
+            check_forward.occ,
+            ~check_shared,
+            ~check_forward.shared,
+            ~check_hdr,
+            ~check_forward.hdr,
+            ~check_min,
+            check_cells,
+            minus_bit(check_free_reserved),
+            sum_t'(5),
+            '0,
+            '0
+        }
     );
-    check_hdr_q <= check_hdr + check_forward.hdr - sum_t'(check_forward.free_hdr)
-        + check_reserved + check_need - check_headroom;
+    check_over_q <= add_terms(
+        '{
+            check_occ,
+            check_forward.occ,
+            ~check_shared,
+            ~check_forward.shared,
+            ~check_hdr,
+            ~check_forward.hdr,
+            ~check_min,
+            minus_bit(check_free_reserved),
+            sum_t'(5),
+            '0,
+            '0,
+            '0
+        }
+    );
+    check_pool_q <= add_terms(
+        '{
+            check_pool,
+            check_forward.pool,
+            check_occ,
+            check_forward.occ,
+            ~check_shared,
+            ~check_forward.shared,
+            ~check_hdr,
+            ~check_forward.hdr,
+            ~check_min,
+            ~widen(conf_i.t_h),
+            check_cells + sum_t'(6),
+            minus_bit(check_forward.free_pool | check_free_reserved)
+        }
+    );
+    check_input_q <= add_terms(
+        '{
+            check_in_shared,
+            check_forward.in_shared,
+            check_occ,
+            check_forward.occ,
+            ~check_shared,
+            ~check_forward.shared,
+            ~check_hdr,
+            ~check_forward.hdr,
+            ~check_min,
+            ~widen(conf_i.t_h_n),
+            check_cells + sum_t'(6),
+            minus_bit(check_forward.free_in_shared | check_free_reserved)
+        }
+    );
+    check_hdr_q <= add_terms(
+        '{
+            check_occ,
+            check_forward.occ,
+            ~check_shared,
+            ~check_forward.shared,
+            ~check_min,
+            ~check_headroom,
+            check_cells,
+            minus_bit(check_forward.free_occ && !check_forward.free_shared),
+            sum_t'(4),
+            '0,
+            '0,
+            '0
+        }
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -371,7 +529,7 @@ module cs_bm_account
   // ---------------------------------------------------------------------------
 
   forward_t   target_forward;
-  sum_t       reserved_delta;
+  logic       target_free_reserved;
   sum_t       fit;
   sum_t       over;
   sum_t       credit_room;
@@ -390,19 +548,107 @@ module cs_bm_account
   assign target_forward = forward_matched(
       op_record_q, free_record_q, op_match_input_q, op_match_q, free_match_input_q, free_match_q
   );
-  assign reserved_delta = target_forward.occ - sum_t'(target_forward.free_occ)
-      - target_forward.shared + sum_t'(target_forward.free_shared)
-      - target_forward.hdr + sum_t'(target_forward.free_hdr);
+  // The record in flight changes the reserved use by occ - shared - hdr,
+  // and its free takes a reserved cell when it takes neither of the others.
+  assign target_free_reserved = target_forward.free_occ && !target_forward.free_shared
+      && !target_forward.free_hdr;
 
-  assign fit = check_fit_q + reserved_delta;
-  assign over = check_over_q + reserved_delta;
-  assign credit_room = check_credit_q + target_forward.occ - sum_t'(target_forward.free_occ);
-  assign pool_room = check_pool_q + target_forward.pool - sum_t'(target_forward.free_pool)
-      + reserved_delta;
-  assign input_room = check_input_q + target_forward.in_shared
-      - sum_t'(target_forward.free_in_shared) + reserved_delta;
-  assign hdr_room = check_hdr_q + target_forward.hdr - sum_t'(target_forward.free_hdr)
-      + reserved_delta;
+  assign fit = add_terms(
+      '{
+          check_fit_q,
+          target_forward.occ,
+          ~target_forward.shared,
+          ~target_forward.hdr,
+          sum_t'(2),
+          minus_bit(target_free_reserved),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
+  assign over = add_terms(
+      '{
+          check_over_q,
+          target_forward.occ,
+          ~target_forward.shared,
+          ~target_forward.hdr,
+          sum_t'(2),
+          minus_bit(target_free_reserved),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
+  assign credit_room = add_terms(
+      '{
+          check_credit_q,
+          target_forward.occ,
+          minus_bit(target_forward.free_occ),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
+  assign pool_room = add_terms(
+      '{
+          check_pool_q,
+          target_forward.pool,
+          target_forward.occ,
+          ~target_forward.shared,
+          ~target_forward.hdr,
+          sum_t'(2),
+          minus_bit(target_forward.free_pool | target_free_reserved),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
+  assign input_room = add_terms(
+      '{
+          check_input_q,
+          target_forward.in_shared,
+          target_forward.occ,
+          ~target_forward.shared,
+          ~target_forward.hdr,
+          sum_t'(2),
+          minus_bit(target_forward.free_in_shared | target_free_reserved),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
+  assign hdr_room = add_terms(
+      '{
+          check_hdr_q,
+          target_forward.occ,
+          ~target_forward.shared,
+          sum_t'(1),
+          minus_bit(target_forward.free_occ && !target_forward.free_shared),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
 
   // Reserved first, then the shared pool, then headroom, never split
   assign fits_reserved = (fit <= 0);
@@ -453,16 +699,74 @@ module cs_bm_account
   assign target_hdr = COUNT_W'(base_hdr_q + target_forward.hdr - sum_t'(target_forward.free_hdr));
   assign target_shared = COUNT_W'(base_shared_q + target_forward.shared
                                   - sum_t'(target_forward.free_shared));
-  assign hdr_left = base_hdr_left_q + target_forward.hdr - sum_t'(target_forward.free_hdr);
-  assign both_left = base_both_left_q + target_forward.hdr - sum_t'(target_forward.free_hdr)
-      + target_forward.shared - sum_t'(target_forward.free_shared);
+  assign hdr_left = add_terms(
+      '{
+          base_hdr_q,
+          target_forward.hdr,
+          minus_bit(target_forward.free_hdr),
+          ~release_count_q,
+          sum_t'(1),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
+  assign both_left = add_terms(
+      '{
+          base_hdr_q,
+          target_forward.hdr,
+          base_shared_q,
+          target_forward.shared,
+          minus_bit(target_forward.free_hdr | target_forward.free_shared),
+          ~release_count_q,
+          sum_t'(1),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
 
   // The deltas are selected from values negated beforehand, so that no
   // adder follows the select. The shared part is release_count - target_hdr,
   // which is -hdr_left.
-  assign neg_target_hdr = sum_t'(target_forward.free_hdr) - base_hdr_q - target_forward.hdr;
-  assign neg_target_shared = sum_t'(target_forward.free_shared) - base_shared_q
-      - target_forward.shared;
+  assign neg_target_hdr = add_terms(
+      '{
+          ~base_hdr_q,
+          ~target_forward.hdr,
+          plus_bit(target_forward.free_hdr),
+          sum_t'(2),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
+  assign neg_target_shared = add_terms(
+      '{
+          ~base_shared_q,
+          ~target_forward.shared,
+          plus_bit(target_forward.free_shared),
+          sum_t'(2),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
   assign hdr_delta = (hdr_left >= 0) ? -release_count : neg_target_hdr;
   assign shared_delta = (hdr_left >= 0) ? sum_t'(0) : ((both_left >= 0) ? hdr_left :
                                                        neg_target_shared);
@@ -476,12 +780,14 @@ module cs_bm_account
   logic     [COUNT_W-1:0] free_hdr_now;
   logic     [COUNT_W-1:0] free_in_shared_now;
   sum_t                   free_occ_base;
-  sum_t                   free_shared_base;
-  sum_t                   free_hdr_base;
   // A count never reaches the top bits of its sum.
   /* verilator lint_off UNUSEDSIGNAL */
+  sum_t                   free_shared_sum;
+  sum_t                   free_hdr_sum;
   sum_t                   free_in_shared_sum;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic     [COUNT_W-1:0] free_shared_base;
+  logic     [COUNT_W-1:0] free_hdr_base;
   logic     [COUNT_W-1:0] free_in_shared_base;
 
   assign free_forward = forward(op_record_q, free_record_q, free_input_i, free_prio_i);
@@ -491,14 +797,28 @@ module cs_bm_account
   assign free_in_shared_now = in_shared_q[input_index(free_input_i)];
 
   assign free_occ_base = widen(free_occ_now) + free_forward.occ - sum_t'(free_forward.free_occ);
-  assign free_shared_base = widen(
+  assign free_shared_sum = widen(
       free_shared_now
   ) + free_forward.shared - sum_t'(free_forward.free_shared);
-  assign free_hdr_base = widen(free_hdr_now) + free_forward.hdr - sum_t'(free_forward.free_hdr);
+  assign free_hdr_sum = widen(free_hdr_now) + free_forward.hdr - sum_t'(free_forward.free_hdr);
   assign free_in_shared_sum = widen(
       free_in_shared_now
   ) + free_forward.in_shared - sum_t'(free_forward.free_in_shared);
+  assign free_shared_base = free_shared_sum[COUNT_W-1:0];
+  assign free_hdr_base = free_hdr_sum[COUNT_W-1:0];
   assign free_in_shared_base = free_in_shared_sum[COUNT_W-1:0];
+
+  // The free needs only whether headroom and shared use are zero, which we
+  // test without a carry chain.
+  logic free_hdr_zero;
+  logic free_shared_zero;
+
+  assign free_hdr_zero = sum_is(
+      widen(free_hdr_now), free_forward.hdr, sum_t'(free_forward.free_hdr)
+  );
+  assign free_shared_zero = sum_is(
+      widen(free_shared_now), free_forward.shared, sum_t'(free_forward.free_shared)
+  );
 
   // Records
   op_record_t   op_record;
@@ -536,13 +856,13 @@ module cs_bm_account
       free_record.from_hdr = (hdr_left > 0);
       free_record.from_shared = (hdr_left <= 0) && (both_left > 0);
     end else begin
-      free_record.from_hdr = (free_hdr_base != 0) || (free_record.same && to_hdr);
+      free_record.from_hdr = !free_hdr_zero || (free_record.same && to_hdr);
       free_record.from_shared = !free_record.from_hdr
-          && ((free_shared_base != 0) || (free_record.same && to_shared));
+          && (!free_shared_zero || (free_record.same && to_shared));
     end
     free_record.occ = COUNT_W'(free_occ_base);
-    free_record.shared = COUNT_W'(free_shared_base);
-    free_record.hdr = COUNT_W'(free_hdr_base);
+    free_record.shared = free_shared_base;
+    free_record.hdr = free_hdr_base;
     free_record.in_shared = free_in_shared_base;
   end
 

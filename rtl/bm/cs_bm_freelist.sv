@@ -97,6 +97,7 @@ module cs_bm_freelist
   logic [                 1:0][SLOT_W-1:0] pending_slot_q;
 
   logic [PREFETCH_COUNT_W-1:0]             prefetch_count_q;
+  logic [PREFETCH_COUNT_W-1:0]             prefetch_count;
   logic [  PREFETCH_COUNT_W:0]             prefetch_claimed;
 
   cs_secded_enc u_encode (
@@ -108,7 +109,7 @@ module cs_bm_freelist
 
   // A slot can be read from the cycle after its write, and a read is issued
   // only while the prefetch buffer has room for it and every read in flight.
-  assign prefetch_claimed = (PREFETCH_COUNT_W + 1)'(prefetch_count_q)
+  assign prefetch_claimed = (PREFETCH_COUNT_W + 1)'(prefetch_count)
       + (PREFETCH_COUNT_W + 1)'(pending_q[0]) + (PREFETCH_COUNT_W + 1)'(pending_q[1]);
   assign read_issue = (fill_q != '0) && (prefetch_claimed < (PREFETCH_COUNT_W + 1)'(PREFETCH_DEPTH))
       && !soft_reset_i;
@@ -208,25 +209,32 @@ module cs_bm_freelist
   logic [PREFETCH_PTR_W-1:0]             prefetch_head_q;
   logic [PREFETCH_PTR_W-1:0]             prefetch_tail_q;
   logic                                  prefetch_pop;
+  logic                                  prefetch_pop_q;
+  logic [PREFETCH_PTR_W-1:0]             prefetch_head;
+
+  // Like the counter, the buffer takes a pop into its head and count a cycle
+  // later, because the pop comes late.
+  assign prefetch_head  = prefetch_head_q + PREFETCH_PTR_W'(prefetch_pop_q);
+  assign prefetch_count = prefetch_count_q - PREFETCH_COUNT_W'(prefetch_pop_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prefetch_head_q  <= '0;
       prefetch_tail_q  <= '0;
       prefetch_count_q <= '0;
+      prefetch_pop_q   <= 1'b0;
     end else if (soft_reset_i) begin
       prefetch_head_q  <= '0;
       prefetch_tail_q  <= '0;
       prefetch_count_q <= '0;
+      prefetch_pop_q   <= 1'b0;
     end else begin
       if (read_good) begin
         prefetch_tail_q <= prefetch_tail_q + 1'b1;
       end
-      if (prefetch_pop) begin
-        prefetch_head_q <= prefetch_head_q + 1'b1;
-      end
-      prefetch_count_q <= prefetch_count_q + PREFETCH_COUNT_W'(read_good)
-          - PREFETCH_COUNT_W'(prefetch_pop);
+      prefetch_head_q  <= prefetch_head;
+      prefetch_count_q <= prefetch_count + PREFETCH_COUNT_W'(read_good);
+      prefetch_pop_q   <= prefetch_pop;
     end
   end
 
@@ -264,8 +272,8 @@ module cs_bm_freelist
     end
   end
 
-  assign ready_o = fresh_left || (prefetch_count_q != '0);
-  assign addr_o  = fresh_left ? ADDR_W'(fresh) : prefetch_q[prefetch_head_q];
+  assign ready_o = fresh_left || (prefetch_count != '0);
+  assign addr_o  = fresh_left ? ADDR_W'(fresh) : prefetch_q[prefetch_head];
 
   // Assertions
 `ifndef SYNTHESIS
@@ -304,7 +312,7 @@ module cs_bm_freelist
   else $error("prefetch buffer overrun");
 
   prefetch_pointers_a :
-  assert property (prefetch_tail_q - prefetch_head_q == PREFETCH_PTR_W'(prefetch_count_q))
+  assert property (prefetch_tail_q - prefetch_head == PREFETCH_PTR_W'(prefetch_count))
   else $error("prefetch pointers disagree with its count");
 
   // Every address that has left the counter is in use, in the delay line, in
@@ -335,7 +343,7 @@ module cs_bm_freelist
 
   addresses_conserved_a :
   assert property (int'(fresh) == in_use_q + delay_count + int'(fill_q)
-      + int'(pending_q[0]) + int'(pending_q[1]) + int'(prefetch_count_q) + lost_q)
+      + int'(pending_q[0]) + int'(pending_q[1]) + int'(prefetch_count) + lost_q)
   else $error("free list lost or duplicated an address");
 `endif
 

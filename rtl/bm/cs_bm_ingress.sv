@@ -473,8 +473,8 @@ module cs_bm_ingress
   logic [INPUT_IDX_W-1:0] winner_idx;
   logic                   same_as_stage1;
   logic                   winner_inside_now;
-  logic                   winner_inside_next;
-  logic [     PRIO_W-1:0] winner_packet_prio;
+  logic [     PRIO_W-1:0] target_if_stored;
+  logic [     PRIO_W-1:0] target_if_dropped;
   logic [     PRIO_W-1:0] target_prio_now;
   logic [     PRIO_W-1:0] target_prio_next;
   logic [    INPUT_W-1:0] target_input_q;
@@ -488,21 +488,34 @@ module cs_bm_ingress
       && (seen_q[winner_idx] < packet_cells_q[winner_idx]);
   assign target_prio_now = winner_inside_now ? packet_prio_q[winner_idx] : head_fields.prio;
 
-  always_comb begin
-    if (next1.start) begin
-      winner_inside_next = (next1.phase == PH_PACKET) && (cells1 > CELLS_W'(1));
-      winner_packet_prio = cell1.prio;
-    end else if (next1.advance) begin
-      winner_inside_next = (next1.phase == PH_PACKET) && (position1 < packet_cells1);
-      winner_packet_prio = packet_prio_q[in1];
+  // The target after the stage-1 cell is formed for a stored and for a
+  // dropped packet, and the late decision only picks one.
+  function automatic logic [PRIO_W-1:0] target_after(input phase_e phase, input logic start,
+                                                     input logic advance,
+                                                     input logic [PRIO_W-1:0] taken_prio);
+    logic in_packet;
+    logic [PRIO_W-1:0] prio;
+    if (start) begin
+      in_packet = (phase == PH_PACKET) && (cells1 > CELLS_W'(1));
+      prio = cell1.prio;
+    end else if (advance) begin
+      in_packet = (phase == PH_PACKET) && (position1 < packet_cells1);
+      prio = packet_prio_q[in1];
     end else begin
-      winner_inside_next = (next1.phase == PH_PACKET) && !beyond1;
-      winner_packet_prio = packet_prio_q[in1];
+      in_packet = (phase == PH_PACKET) && !beyond1;
+      prio = packet_prio_q[in1];
     end
-  end
+    return in_packet ? prio : taken_prio;
+  endfunction
 
+  assign target_if_stored = target_after(
+      stored_next.phase, stored_next.start, stored_next.advance, head_fields.prio
+  );
+  assign target_if_dropped = target_after(
+      dropped_next.phase, dropped_next.start, dropped_next.advance, head_fields.prio
+  );
   assign target_prio_next = !same_as_stage1 ? target_prio_now :
-      (winner_inside_next ? winner_packet_prio : head_fields.prio);
+      (((phase1 == PH_PACKET) && !packet_stored1) ? target_if_dropped : target_if_stored);
 
   always_ff @(posedge clk_i) begin
     if (take) begin
