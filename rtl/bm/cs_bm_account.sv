@@ -258,6 +258,8 @@ module cs_bm_account
   /* verilator lint_off UNUSEDSIGNAL */
   forward_t target_forward_next;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [INPUT_IDX_W-1:0] target_row;
+  logic [PRIO_IDX_W-1:0] target_column;
   sum_t target_occ_now;
   sum_t target_shared_now;
   sum_t target_hdr_now;
@@ -296,13 +298,13 @@ module cs_bm_account
   sum_t check_hdr_q;
 
   // Operation target
+  assign target_row = input_index(target_input_i);
+  assign target_column = prio_index(target_prio_i);
   assign target_forward_next = forward(op_record_q, free_record_q, target_input_i, target_prio_i);
-  assign target_occ_now = widen(occ_q[input_index(target_input_i)][prio_index(target_prio_i)]);
-  assign target_shared_now = widen(
-      shared_q[input_index(target_input_i)][prio_index(target_prio_i)]
-  );
-  assign target_hdr_now = widen(hdr_q[input_index(target_input_i)][prio_index(target_prio_i)]);
-  assign target_in_shared_now = widen(in_shared_q[input_index(target_input_i)]);
+  assign target_occ_now = widen(occ_q[target_row][target_column]);
+  assign target_shared_now = widen(shared_q[target_row][target_column]);
+  assign target_hdr_now = widen(hdr_q[target_row][target_column]);
+  assign target_in_shared_now = widen(in_shared_q[target_row]);
 
   // The records formed in this cycle are compared with the next target now,
   // so that the decision stage reads the hits from flops.
@@ -773,28 +775,32 @@ module cs_bm_account
 
   // Free split. A free needs no pool term and no shared use of its input.
   /* verilator lint_off UNUSEDSIGNAL */
-  forward_t               free_forward;
+  forward_t                   free_forward;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     [COUNT_W-1:0] free_occ_now;
-  logic     [COUNT_W-1:0] free_shared_now;
-  logic     [COUNT_W-1:0] free_hdr_now;
-  logic     [COUNT_W-1:0] free_in_shared_now;
-  sum_t                   free_occ_base;
+  logic     [INPUT_IDX_W-1:0] free_row;
+  logic     [ PRIO_IDX_W-1:0] free_column;
+  logic     [    COUNT_W-1:0] free_occ_now;
+  logic     [    COUNT_W-1:0] free_shared_now;
+  logic     [    COUNT_W-1:0] free_hdr_now;
+  logic     [    COUNT_W-1:0] free_in_shared_now;
+  sum_t                       free_occ_base;
   // A count never reaches the top bits of its sum.
   /* verilator lint_off UNUSEDSIGNAL */
-  sum_t                   free_shared_sum;
-  sum_t                   free_hdr_sum;
-  sum_t                   free_in_shared_sum;
+  sum_t                       free_shared_sum;
+  sum_t                       free_hdr_sum;
+  sum_t                       free_in_shared_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     [COUNT_W-1:0] free_shared_base;
-  logic     [COUNT_W-1:0] free_hdr_base;
-  logic     [COUNT_W-1:0] free_in_shared_base;
+  logic     [    COUNT_W-1:0] free_shared_base;
+  logic     [    COUNT_W-1:0] free_hdr_base;
+  logic     [    COUNT_W-1:0] free_in_shared_base;
 
+  assign free_row = input_index(free_input_i);
+  assign free_column = prio_index(free_prio_i);
   assign free_forward = forward(op_record_q, free_record_q, free_input_i, free_prio_i);
-  assign free_occ_now = occ_q[input_index(free_input_i)][prio_index(free_prio_i)];
-  assign free_shared_now = shared_q[input_index(free_input_i)][prio_index(free_prio_i)];
-  assign free_hdr_now = hdr_q[input_index(free_input_i)][prio_index(free_prio_i)];
-  assign free_in_shared_now = in_shared_q[input_index(free_input_i)];
+  assign free_occ_now = occ_q[free_row][free_column];
+  assign free_shared_now = shared_q[free_row][free_column];
+  assign free_hdr_now = hdr_q[free_row][free_column];
+  assign free_in_shared_now = in_shared_q[free_row];
 
   assign free_occ_base = widen(free_occ_now) + free_forward.occ - sum_t'(free_forward.free_occ);
   assign free_shared_sum = widen(
@@ -893,21 +899,24 @@ module cs_bm_account
   sum_t free_in_shared_new;
   logic free_same_input;
   sum_t pool_new;
+  logic free_same;
+  logic free_from_shared;
+  sum_t op_pool_delta;
 
   assign free_same_input = free_record_q.valid && op_record_q.valid
       && (free_record_q.input_idx == op_record_q.input_idx);
 
-  assign op_occ_new = widen(
-      op_record_q.occ
-  ) + op_record_q.occ_delta - sum_t'(free_record_q.valid && free_record_q.same);
+  assign free_same = free_record_q.valid && free_record_q.same;
+  assign free_from_shared = free_record_q.valid && free_record_q.from_shared;
+  assign op_pool_delta = op_record_q.valid ? op_record_q.shared_delta : sum_t'(0);
+
+  assign op_occ_new = widen(op_record_q.occ) + op_record_q.occ_delta - sum_t'(free_same);
   assign op_shared_new = widen(
       op_record_q.shared
-  ) + op_record_q.shared_delta -
-      sum_t'(free_record_q.valid && free_record_q.same && free_record_q.from_shared);
+  ) + op_record_q.shared_delta - sum_t'(free_same && free_record_q.from_shared);
   assign op_hdr_new = widen(
       op_record_q.hdr
-  ) + op_record_q.hdr_delta -
-      sum_t'(free_record_q.valid && free_record_q.same && free_record_q.from_hdr);
+  ) + op_record_q.hdr_delta - sum_t'(free_same && free_record_q.from_hdr);
   assign op_in_shared_new = widen(
       op_record_q.in_shared
   ) + op_record_q.shared_delta - sum_t'(free_same_input && free_record_q.from_shared);
@@ -917,10 +926,7 @@ module cs_bm_account
   assign free_hdr_new = widen(free_record_q.hdr) - sum_t'(free_record_q.from_hdr);
   assign free_in_shared_new = widen(free_record_q.in_shared) - sum_t'(free_record_q.from_shared);
 
-  assign pool_new = widen(
-      pool_q
-  ) + (op_record_q.valid ? op_record_q.shared_delta : sum_t'(0)) -
-      sum_t'(free_record_q.valid && free_record_q.from_shared);
+  assign pool_new = widen(pool_q) + op_pool_delta - sum_t'(free_from_shared);
 
   for (genvar i = 0; i < NUM_INPUT; i++) begin : g_input
     logic op_input_hit;
@@ -988,6 +994,7 @@ module cs_bm_account
   sum_t                                       xon_pool_level_q;
   logic                                       pool_on;
   logic                                       pool_off;
+  logic [    NUM_INPUT-1:0]                   input_off;
   logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0] xoff_q;
 
   // Level changes reach the XON compare a cycle late, which no rule can see.
@@ -998,6 +1005,10 @@ module cs_bm_account
 
   assign pool_on  = (pool_q >= conf_i.t_h);
   assign pool_off = (widen(pool_q) <= xon_pool_level_q);
+
+  for (genvar i = 0; i < NUM_INPUT; i++) begin : g_input_off
+    assign input_off[i] = (widen(in_shared_q[i]) <= xon_input_level_q);
+  end
 
   // XOFF wins where both conditions hold (at hysteresis 0), so the state never
   // toggles from one cycle to the next on a level that stands still.
@@ -1011,9 +1022,8 @@ module cs_bm_account
         assign active = !conf_i.credit_mode[i] && conf_i.lossless[i][p];
         assign on = (shared_q[i][p] >= conf_i.xoff[i][p]) || (in_shared_q[i] >= conf_i.t_h_n)
             || pool_on;
-        assign off = (hdr_q[i][p] == '0) && (shared_q[i][p] <= conf_i.xon[i][p]) && (widen(
-            in_shared_q[i]
-        ) <= xon_input_level_q) && pool_off;
+        assign off = (hdr_q[i][p] == '0) && (shared_q[i][p] <= conf_i.xon[i][p])
+            && input_off[i] && pool_off;
 
         always_ff @(posedge clk_i or negedge rst_ni) begin
           if (!rst_ni) begin
