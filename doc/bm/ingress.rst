@@ -1,0 +1,311 @@
+Ingress (cs_bm_ingress)
+=======================
+
+cs_bm_ingress takes the cells of every input, one cell per cycle in all, and
+decides what becomes of each. Every input has its own cell queue (a
+``cs_credit_fifo`` of ``in_depth`` entries) with credits back to the sender,
+and a round-robin arbiter takes one cell per cycle from the inputs with a
+cell queued. A taken cell runs through three stages:
+
+* stage 0 takes it from its queue;
+* stage 1 classifies it against its input's packet state, as the table of
+  cell outcomes in :doc:`interface` lays down;
+* stage 2 settles it: the accounting decides a sop, a stored cell takes its
+  address and writes its link, a packet that ends joins its queue, and the
+  answer and the events are registered.
+
+Each input keeps one cell address allocated ahead. A stored cell gets that
+address, takes a new one from the free list in the same cycle, and writes
+its link word {address, new address}, so the link of every cell is written
+as the cell arrives and no later write is needed.
+
+Ports
+-----
+
+=======================  ====  ==================================================
+Port                     Dir   Meaning
+=======================  ====  ==================================================
+``soft_reset_i``         in    Clears the packet state, not the queues and credits.
+``init_done_i``          in    No cell is taken while it is low.
+``input_enable_i``       in    Enables, read at each sop.
+``credit_mode_i``        in    Credit inputs, for the credit returns.
+``cell_valid_i``,        in    Cell channels and their credits, as at the top.
+``cell_i``,
+``cell_credit_o``
+``enq_rsp_valid_o``,     out   The answer, three cycles after the take.
+``enq_rsp_o``
+``free_ready_i``,        in    Next address of the free list.
+``free_addr_i``
+``free_take_o``          out   The address is taken (late in the cycle).
+``take_o``               out   The cell taken in stage 0: input, priority, cells.
+``target_input_o``,      out   Target of the operation in stage 2 next cycle, and
+``target_prio_o``,             the cells it releases if it is a release.
+``release_cells_o``
+``op_admit_o``,          out   Stage 2: an admission, or a release of a cut
+``op_release_o``               packet's cells.
+``decision_i``           in    The accounting's decision in stage 2.
+``link_wr_valid_o``,     out   Cell link write: address and next address.
+``link_wr_o``
+``append_valid_o``,      out   A packet joins queue {port, priority}.
+``append_o``
+``in_event_valid_o``,    out   One input event, error and credit return per
+``in_event_o``,                cycle at most, with the answer of their cell.
+``err_valid_o``,
+``err_o``,
+``credit_ret_valid_o``,
+``credit_ret_o``
+=======================  ====  ==================================================
+
+The cell and answer types are type parameters (``cell_t``, ``enq_rsp_t``),
+read and written by the field names of ``cs_bm_pkg``.
+
+Pipeline
+--------
+
+For a cell presented in cycle *c* and taken in cycle *T* (*T* = *c* + 1
+when nothing else is queued):
+
+========  =====================================================================
+Cycle     Step
+========  =====================================================================
+*c*       ``cell_valid_i``, the cell is written into its input's queue
+*T*       Stage 0: the arbiter picks the input, the cell leaves the queue. Its
+          cells, ``ceil(length / 128)``, are formed, and the cell's input and
+          priority go to the accounting as ``take_o``.
+*T* + 1   Stage 1: the input's packet state is read and updated. The cell's
+          outcome is formed twice, for a stored and for a dropped packet, and
+          the operation's target goes to the accounting. The credit of the
+          freed queue entry is pulsed.
+*T* + 2   Stage 2: one outcome is picked, the accounting decides a sop, the
+          stored cell takes its address, and everything below is registered.
+*T* + 3   ``enq_rsp``, ``link_wr``, ``append``, ``in_event``, ``err`` and
+          ``credit_ret`` are valid.
+========  =====================================================================
+
+So ``enq_rsp`` comes exactly three cycles after the take, in take order, and
+an uncontended cell is answered in *c* + 4. The append of a packet comes with
+the answer of its last stored cell. For a packet whose eop is presented in
+cycle *c* and taken at once, the queues see the append in *c* + 4.
+
+Credits
+-------
+
+In the first cycle with ``init_done_i`` high after reset, every input is
+granted ``in_depth`` credits, which leave one per cycle from the next cycle
+on. After that each entry that leaves the queue is returned as a pulse in
+the cycle after the take. A soft reset keeps the queues, their cells and
+every credit owed, so the senders need not restart. The credit loop is the
+engine's four cycles (pulse, the sender counts it, presents a cell, the cell
+is taken), so four entries carry one cell per cycle on one input. This is the
+credit rule of the flow-control tutorial ("The Flow Control Principle: No
+Buffer Overflow").
+
+Packet state
+------------
+
+Stage 1 keeps, per input, one of four phases and the packet in progress:
+
+=======================  ====================================================
+Phase                    Meaning
+=======================  ====================================================
+``PH_IDLE``              between packets
+``PH_SKIP``              between packets, non-sop cells discarded silently up
+                         to the next sop, with or without a credit return
+``PH_PACKET``            inside a packet whose sop went to admission: its port,
+                         priority, length, cells and the cells seen so far
+``PH_DROP_MALFORMED``    inside a packet whose sop was malformed
+=======================  ====================================================
+
+Stage 2 keeps, per input, whether the packet in progress was stored (the
+decision on its sop), its first address and the address allocated ahead.
+
+The decision on a sop is made in stage 2, one cycle after the sop left
+stage 1, and the packet's next cell may already be in stage 1 then. So
+stage 1 does not wait: for a cell in ``PH_PACKET`` it prepares the outcome
+for a stored packet and for a dropped one, and stage 2 picks one by the
+stored bit. The stored bit is always known there, because the packet's sop
+passed stage 2 at least a cycle before. Only the update of the phase in
+stage 1 needs the decision in the same cycle, and it takes it late, as the
+select of the next phase, when the sop is in stage 2 right then.
+
+The cell outcomes are the interface's table. In terms of the phases:
+
+* In ``PH_IDLE`` and ``PH_SKIP`` a sop of a disabled input is a disabled
+  drop, a sop with a length outside 64 to ``max_len`` is ``MAL_LENGTH``, one
+  with a port or priority out of range is ``MAL_INDEX`` (the length is
+  checked first), and any other sop goes to admission and starts a packet.
+  A non-sop cell is discarded silently in ``PH_SKIP``, and in ``PH_IDLE`` is
+  a disabled drop or ``MAL_NO_SOP``.
+* In ``PH_PACKET`` of a stored packet, cells are stored up to the last one.
+  An eop before it cuts the packet (``MAL_CUT``), the last cell without eop
+  ends it as overlong (``MAL_LONG``, then ``PH_SKIP``), and a sop ends it
+  (``MAL_SOP_INSIDE``, the sop discarded, then ``PH_SKIP``). Each of these
+  appends the stored cells as a bad packet, and a cut or a sop also
+  releases the cells not stored.
+* In ``PH_PACKET`` of a dropped packet, and in ``PH_DROP_MALFORMED``, cells
+  are discarded to the eop, and a sop is ``MAL_SOP_INSIDE`` and leads to
+  ``PH_SKIP``.
+
+A packet whose sop is also its last cell needs no later cell to end it. A
+sop with eop and more than one cell is admitted and cut at once, and a
+one-cell sop without eop is admitted and overlong at once. Both are
+appended as bad packets from stage 2 of the sop itself.
+
+After reset every input is in ``PH_IDLE``. After a soft reset every input
+is in ``PH_SKIP`` without credit returns, so the rest of a packet that was
+cut by the soft reset is discarded without being counted.
+
+Admission and addresses
+-----------------------
+
+A sop that goes to admission is answered by the accounting in stage 2. If
+it is admitted, the sop is stored: it takes the input's address allocated
+ahead, the free list's next address becomes the new one, and the sop's
+address becomes the packet's first. A dropped sop takes no address, and the
+rest of its packet is discarded.
+
+Each stored cell writes ``link_wr`` = {its address, the new address}. The
+last cell of a packet names the address that the input's next packet will
+start at, which the queues never read.
+
+``append`` carries the input, the port and priority and the length of the
+sop, the first address, the cells stored and the bad flag.
+
+After reset and after a soft reset the ingress takes one address per cycle
+from the free list for inputs 0, 1, ..., in the first ``num_input`` cycles,
+while ``init_done`` is still low (``init_done`` stays low for at least
+``num_input`` + 4 cycles). No cell is taken until every input holds one.
+
+Operations for the accounting
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stage 2 sends at most one operation per cycle to the accounting: the
+admission of a sop, or the release of a cut packet's cells that were never
+stored. A cut or a sop inside a stored packet releases ``cells - stored``
+at once. A packet cut at its own sop needs the admission and the release of
+its ``cells - 1`` other cells, one after the other, so when stage 0 takes a
+sop with eop that is longer than one cell, it takes nothing in the next
+cycle, and the release goes in the stage-2 slot that this leaves empty. The
+release happens only if the sop was admitted.
+
+The target of an operation goes to the accounting a cycle ahead: the
+cell's own priority for an admission, the packet's priority for a release,
+with the cells of a release. Stage 0 forms the target as it takes the cell,
+from the input's packet state as stage 1 leaves it at the end of the same
+cycle, and registers it, so the accounting reads its counters from flops.
+The cell taken in stage 0 also goes there two cycles ahead (``take_o``), so
+that the accounting can decode its admission checks early.
+
+Events, errors and credit returns
+---------------------------------
+
+Each cell gives at most one of each, registered with its answer:
+
+=========================  ===============================================================
+Output                     Given for
+=========================  ===============================================================
+``in_event``               every sop decision (``IEV_ADMIT``, ``IEV_LOSSY``,
+                           ``IEV_HEADROOM``, ``IEV_CREDIT``), every malformed event
+                           (``IEV_MALFORMED`` with its kind) and every disabled drop
+                           (``IEV_DISABLED``). An admitted sop that is cut or overlong at
+                           once gives ``IEV_ADMIT`` with ``malformed`` set to ``MAL_CUT``
+                           or ``MAL_LONG``: ``malformed`` other than ``MAL_NONE`` is a
+                           malformed event whatever the kind.
+``err``                    ``BERR_HEADROOM`` and ``BERR_CREDIT`` for those decisions,
+                           ``BERR_MALFORMED`` with its kind for every malformed event;
+                           ``where`` is the input, ``prio`` the cell's priority, ``addr``
+                           and ``count`` are zero.
+``credit_ret``             a discarded cell of a credit input, except a disabled drop, a
+                           cell of a packet dropped at admission (a credit violation) and
+                           a cell skipped after a soft reset. The priority is the one the
+                           cell carries, and a priority at or above ``num_prio`` gets none.
+=========================  ===============================================================
+
+A discarded cell is answered with ``drop`` high and an address of zero.
+
+Hazards
+-------
+
+**Cells of one input back to back.** Stage 1 updates the packet state at
+the end of its cycle, so the next cell of the same input reads it in the
+next cycle. The one thing not yet known then is the decision on the
+packet's sop, which the double outcome covers.
+
+**Back-to-back sops of one input and priority.** The accounting forwards
+its counter records, so each sop is decided at full rate with the earlier
+ones counted.
+
+**A soft reset with cells in flight.** No cell is taken in the cycle of the
+pulse. The cells in stages 1 and 2 are answered with ``drop`` high and
+give no link write, append, event, error or credit return. The queues keep
+their cells, and the inputs restart in ``PH_SKIP``.
+
+**A reset in mid-traffic.** The queues, the credits and every state clear,
+and cells in flight are lost without an answer.
+
+**The free list empty.** It cannot be while the pools add up, as the free
+list chapter shows. The RTL asserts it.
+
+Assertions
+----------
+
+The RTL asserts that:
+
+* every take is answered exactly three cycles later, for the same input,
+  and every answer has a take;
+* at most one cell is taken per cycle, none before ``init_done`` and before
+  every input holds an address;
+* no sender transfers without a credit, no queue overflows, and the credits
+  in the queue, owed, in flight and held by the sender add up to
+  ``in_depth`` once granted;
+* no address is taken from an empty free list;
+* the release of a sop cut at once finds stage 2 empty.
+
+Verification
+------------
+
+The unit testbench (``dv/bm/unit/cs_bm_ingress``) runs the ingress with the
+accounting and the free list, at the formal size and at four inputs with
+three ports and three priorities (ranges that are not powers of two). The
+bench plays the senders, credit by credit, the control unit (configurations
+whose pools add up, enables that change at any time, soft resets) and the
+queues, which free the cells of appended packets at random. Its model
+follows the interface's table of cell outcomes and the admission rules,
+with frees counted as the accounting chapter states. For every cell it
+checks the answer, the address (never in use twice, back no earlier than
+``free_delay`` cycles after its free, equal to the previous link's next
+address), the link write, the append, the event, the error and the credit
+return. It also checks that a cell with nothing else queued or presented is
+taken in the cycle after it came, and that no sender ever holds more than
+``in_depth`` credits. The packets include every malformed case of the table,
+sops cut at once, lengths and indexes out of range, sparse phases and
+phases at full rate. A hard reset comes in mid-traffic.
+
+Synthesis
+---------
+
+Before the block's other units and its own constraints existed, we
+synthesized the ingress, the accounting and the free list together at the
+default size, from a wrapper and a file list kept outside the repository,
+with the engine's constraints (400 MHz at the slow corner, 0.5 ns of input
+and output delay). They meet the clock with a worst slack of +80.4 ps, on
+the path from a free at the input through the accounting's free split
+(32,832 cells, 5,262 flops, 64 register-file macros, 22,421 um2). The worst
+path inside the group has +109.1 ps, from the record in flight through the
+admission decision into the ingress's packet state. Alone, with the same
+constraints on every port, the units have:
+
+=================  ==========  ======  =====  ======  ===========
+Unit               Slack (ps)  Cells   Flops  Macros  Area (um2)
+=================  ==========  ======  =====  ======  ===========
+cs_bm_account      +19.6       22,520  3,361  0       3,528
+cs_bm_ingress      +173.6      5,977   1,550  0       867
+cs_bm_freelist     +898.2      2,104   354    64      17,908
+=================  ==========  ======  =====  ======  ===========
+
+The first version missed by 129 ps in the group. The sums of the
+accounting came out as ripple chains, the decision stage found its
+forwarding matches through compares, and the release split negated its
+result after the select. The stages as described here are the result. The
+numbers of the whole block come from ``make synth BLOCK=bm`` once every unit
+is in.
