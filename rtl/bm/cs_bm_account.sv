@@ -22,15 +22,18 @@ module cs_bm_account
     input cs_bm_conf_t conf_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Target of the operation in the decision stage next cycle, with the
-    // cells of its packet if it is an admission
-    input cs_bm_admit_t snap_i,
+    // Target of the operation in the decision stage next cycle, and the cell
+    // that the ingress takes in this cycle as an admission of its packet
+    input logic         [INPUT_W-1:0] target_input_i,
+    input logic         [ PRIO_W-1:0] target_prio_i,
+    input cs_bm_admit_t               take_i,
+    // Cells the operation releases if it is a release, with the target
+    input logic         [CELLS_W-1:0] release_cells_i,
 
     // Decision stage
-    input  logic                          op_admit_i,
-    input  logic                          op_release_i,
-    input  logic            [CELLS_W-1:0] release_cells_i,
-    output cs_bm_decision_t               decision_o,
+    input  logic            op_admit_i,
+    input  logic            op_release_i,
+    output cs_bm_decision_t decision_o,
 
     input logic               free_valid_i,
     input logic [INPUT_W-1:0] free_input_i,
@@ -57,6 +60,77 @@ module cs_bm_account
     return sum_t'(value);
   endfunction
 
+  // a + b == k, tested bit by bit: the sum equals k exactly when the carries
+  // that a, b and k imply agree with the bits of a ^ b ^ k.
+  function automatic logic sum_is(input sum_t a, input sum_t b, input sum_t k);
+    sum_t carries;
+    carries = ((a & b) | ((a | b) & ~k)) << 1;
+    return (a ^ b ^ k) == carries;
+  endfunction
+
+  // Sums of up to twelve terms. Written with + they become ripple chains of
+  // about a nanosecond at the slow corner, which do not fit behind the
+  // counter reads, so we reduce the terms with carry-save adders and finish
+  // with a Sklansky prefix carry network. A term is subtracted as its
+  // complement plus one, and a bit as a word of that bit.
+  localparam int unsigned TERMS = 12;
+
+  function automatic sum_t add_two(input sum_t a, input sum_t b);
+    sum_t propagate_bits;
+    sum_t group_generate;
+    sum_t group_propagate;
+    propagate_bits  = a ^ b;
+    group_generate  = a & b;
+    group_propagate = propagate_bits;
+    for (int level = 0; (1 << level) < SUM_W; level++) begin
+      for (int bit_index = 0; bit_index < SUM_W; bit_index++) begin
+        if (((bit_index >> level) & 1) == 1) begin
+          logic [$clog2(SUM_W)-1:0] low;
+          low = $clog2(SUM_W)'(((bit_index >> level) << level) - 1);
+          group_generate[bit_index] = group_generate[bit_index]
+              | (group_propagate[bit_index] & group_generate[low]);
+          group_propagate[bit_index] = group_propagate[bit_index] & group_propagate[low];
+        end
+      end
+    end
+    return propagate_bits ^ {group_generate[SUM_W-2:0], 1'b0};
+  endfunction
+
+  function automatic void carry_save(input sum_t a, input sum_t b, input sum_t c,
+                                     output sum_t sum_bits, output sum_t carry_bits);
+    sum_bits   = a ^ b ^ c;
+    carry_bits = ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
+  function automatic sum_t add_terms(input sum_t terms[TERMS]);
+    sum_t first [8];
+    sum_t second[6];
+    sum_t third [4];
+    sum_t fourth[3];
+    sum_t fifth [2];
+    for (int k = 0; k < 4; k++) begin
+      carry_save(terms[3*k], terms[3*k+1], terms[3*k+2], first[2*k], first[2*k+1]);
+    end
+    carry_save(first[0], first[1], first[2], second[0], second[1]);
+    carry_save(first[3], first[4], first[5], second[2], second[3]);
+    second[4] = first[6];
+    second[5] = first[7];
+    carry_save(second[0], second[1], second[2], third[0], third[1]);
+    carry_save(second[3], second[4], second[5], third[2], third[3]);
+    carry_save(third[0], third[1], third[2], fourth[0], fourth[1]);
+    fourth[2] = third[3];
+    carry_save(fourth[0], fourth[1], fourth[2], fifth[0], fifth[1]);
+    return add_two(fifth[0], fifth[1]);
+  endfunction
+
+  function automatic sum_t minus_bit(input logic value);
+    return {SUM_W{value}};
+  endfunction
+
+  function automatic sum_t plus_bit(input logic value);
+    return sum_t'(value);
+  endfunction
+
   // Change to one input and priority, written in the cycle after it is formed
   typedef struct packed {
     logic               valid;
@@ -71,8 +145,8 @@ module cs_bm_account
     logic [COUNT_W-1:0] in_shared;
   } op_record_t;
 
-  // One cell freed; same marks a free on the target of an admission that is
-  // written with it
+  // One cell freed; same marks a free on the target of the operation, which
+  // is written with it
   typedef struct packed {
     logic               valid;
     logic               same;
@@ -103,16 +177,16 @@ module cs_bm_account
 
   // The records also carry the base values that only the write stage reads.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic forward_t forward(input op_record_t op, input free_record_t freed,
-                                       input logic [INPUT_W-1:0] input_idx,
-                                       input logic [PRIO_W-1:0] prio);
+  function automatic forward_t forward_matched(input op_record_t op, input free_record_t freed,
+                                               input logic op_input, input logic op_target,
+                                               input logic free_input, input logic free_target);
     forward_t result;
     result = '0;
     if (op.valid) begin
       result.pool = op.shared_delta;
-      if (op.input_idx == input_idx) begin
+      if (op_input) begin
         result.in_shared = op.shared_delta;
-        if (op.prio == prio) begin
+        if (op_target) begin
           result.occ    = op.occ_delta;
           result.shared = op.shared_delta;
           result.hdr    = op.hdr_delta;
@@ -121,9 +195,9 @@ module cs_bm_account
     end
     if (freed.valid) begin
       result.free_pool = freed.from_shared;
-      if (freed.input_idx == input_idx) begin
+      if (free_input) begin
         result.free_in_shared = freed.from_shared;
-        if (freed.prio == prio) begin
+        if (free_target) begin
           result.free_occ    = 1'b1;
           result.free_shared = freed.from_shared;
           result.free_hdr    = freed.from_hdr;
@@ -131,6 +205,19 @@ module cs_bm_account
       end
     end
     return result;
+  endfunction
+
+  function automatic forward_t forward(input op_record_t op, input free_record_t freed,
+                                       input logic [INPUT_W-1:0] input_idx,
+                                       input logic [PRIO_W-1:0] prio);
+    return forward_matched(
+        op,
+        freed,
+        op.input_idx == input_idx,
+        (op.input_idx == input_idx) && (op.prio == prio),
+        freed.input_idx == input_idx,
+        (freed.input_idx == input_idx) && (freed.prio == prio)
+    );
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -163,22 +250,34 @@ module cs_bm_account
   // Snapshot stage
   // ---------------------------------------------------------------------------
 
-  logic [INPUT_W-1:0] snap_input;
-  logic [PRIO_W-1:0] snap_prio;
-  forward_t snap_forward;
-  logic [COUNT_W-1:0] snap_occ_now;
-  logic [COUNT_W-1:0] snap_shared_now;
-  logic [COUNT_W-1:0] snap_hdr_now;
-  logic [COUNT_W-1:0] snap_in_shared_now;
-  logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0] min_table;
-  logic [COUNT_W-1:0] snap_min;
-  logic [COUNT_W-1:0] snap_headroom;
-  logic [COUNT_W-1:0] snap_credits;
-  sum_t snap_cells;
-  sum_t snap_reserved;
+  // The operation's target gets its counters as they will stand in the
+  // decision stage. The admission checks are summed for the cell's own
+  // priority, which is known early, and only an admission uses them, whose
+  // target is that same priority.
+  // A target needs no pool term here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  forward_t target_forward_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [INPUT_IDX_W-1:0] target_row;
+  logic [PRIO_IDX_W-1:0] target_column;
+  sum_t target_occ_now;
+  sum_t target_shared_now;
+  sum_t target_hdr_now;
+  sum_t target_in_shared_now;
 
-  // Snapshot of the target as the counters will stand in the decision stage,
-  // and the admission checks up to the record that is then still in flight
+  forward_t check_forward;
+  sum_t check_occ;
+  sum_t check_shared;
+  sum_t check_hdr;
+  sum_t check_in_shared;
+  sum_t check_pool;
+  logic check_free_reserved;
+  sum_t check_cells;
+  logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0] min_table;
+  sum_t check_min;
+  sum_t check_headroom;
+  sum_t check_credits;
+
   logic [INPUT_W-1:0] target_input_q;
   logic [PRIO_W-1:0] target_prio_q;
   logic [CELLS_W-1:0] target_cells_q;
@@ -188,6 +287,9 @@ module cs_bm_account
   sum_t base_shared_q;
   sum_t base_hdr_q;
   sum_t base_in_shared_q;
+  sum_t release_count_q;
+
+  // Each check passes at or below zero
   sum_t check_credit_q;
   sum_t check_fit_q;
   sum_t check_over_q;
@@ -195,74 +297,232 @@ module cs_bm_account
   sum_t check_input_q;
   sum_t check_hdr_q;
 
-  assign snap_input = snap_i.input_idx;
-  assign snap_prio = snap_i.prio;
-  assign snap_forward = forward(op_record_q, free_record_q, snap_input, snap_prio);
+  // Operation target
+  assign target_row = input_index(target_input_i);
+  assign target_column = prio_index(target_prio_i);
+  assign target_forward_next = forward(op_record_q, free_record_q, target_input_i, target_prio_i);
+  assign target_occ_now = widen(occ_q[target_row][target_column]);
+  assign target_shared_now = widen(shared_q[target_row][target_column]);
+  assign target_hdr_now = widen(hdr_q[target_row][target_column]);
+  assign target_in_shared_now = widen(in_shared_q[target_row]);
 
-  assign snap_occ_now = occ_q[input_index(snap_input)][prio_index(snap_prio)];
-  assign snap_shared_now = shared_q[input_index(snap_input)][prio_index(snap_prio)];
-  assign snap_hdr_now = hdr_q[input_index(snap_input)][prio_index(snap_prio)];
-  assign snap_in_shared_now = in_shared_q[input_index(snap_input)];
-  assign min_table = conf_i.min;
-  assign snap_min = min_table[snap_input][snap_prio];
-  assign snap_headroom = conf_i.headroom[snap_input][snap_prio];
-  assign snap_credits = conf_i.credits[snap_input][snap_prio];
-  assign snap_cells = widen_cells(snap_i.cells);
-
-  // Reserved use occ - shared - hdr with the records in flight
-  assign snap_reserved = widen(
-      snap_occ_now
-  ) + snap_forward.occ - sum_t'(snap_forward.free_occ) - widen(
-      snap_shared_now
-  ) - snap_forward.shared + sum_t'(snap_forward.free_shared) - widen(
-      snap_hdr_now
-  ) - snap_forward.hdr + sum_t'(snap_forward.free_hdr);
+  // The records formed in this cycle are compared with the next target now,
+  // so that the decision stage reads the hits from flops.
+  logic op_match_input_q;
+  logic op_match_q;
+  logic free_match_input_q;
+  logic free_match_q;
 
   always_ff @(posedge clk_i) begin
-    target_input_q <= snap_input;
-    target_prio_q <= snap_prio;
-    target_cells_q <= snap_i.cells;
-    target_credit_q <= conf_i.credit_mode[snap_input];
-    target_lossless_q <= conf_i.lossless[snap_input][snap_prio];
+    op_match_input_q <= (target_input_q == target_input_i);
+    op_match_q <= (target_input_q == target_input_i) && (target_prio_q == target_prio_i);
+    free_match_input_q <= (free_input_i == target_input_i);
+    free_match_q <= (free_input_i == target_input_i) && (free_prio_i == target_prio_i);
+  end
 
-    base_occ_q <= widen(snap_occ_now) + snap_forward.occ - sum_t'(snap_forward.free_occ);
-    base_shared_q <= widen(
-        snap_shared_now
-    ) + snap_forward.shared - sum_t'(snap_forward.free_shared);
-    base_hdr_q <= widen(snap_hdr_now) + snap_forward.hdr - sum_t'(snap_forward.free_hdr);
-    base_in_shared_q <= widen(
-        snap_in_shared_now
-    ) + snap_forward.in_shared - sum_t'(snap_forward.free_in_shared);
+  always_ff @(posedge clk_i) begin
+    target_input_q <= target_input_i;
+    target_prio_q <= target_prio_i;
+    release_count_q <= widen_cells(release_cells_i);
+    base_occ_q <= target_occ_now + target_forward_next.occ - sum_t'(target_forward_next.free_occ);
+    base_shared_q <= target_shared_now + target_forward_next.shared
+        - sum_t'(target_forward_next.free_shared);
+    base_hdr_q <= target_hdr_now + target_forward_next.hdr - sum_t'(target_forward_next.free_hdr);
+    base_in_shared_q <= target_in_shared_now + target_forward_next.in_shared
+        - sum_t'(target_forward_next.free_in_shared);
+  end
 
-    // Each check passes at or below zero
-    check_credit_q <= widen(
-        snap_occ_now
-    ) + snap_forward.occ - sum_t'(snap_forward.free_occ) + snap_cells - widen(
-        snap_credits
+  // Admission checks. The cell taken in this cycle is decoded now, so that
+  // its counters are read through one-hot selects from flops in the next.
+  logic [NUM_INPUT-1:0][NUM_PRIO-1:0] take_select_q;
+  logic [NUM_INPUT-1:0]               take_input_select_q;
+  logic [  CELLS_W-1:0]               take_cells_q;
+  logic                               take_op_match_input_q;
+  logic                               take_op_match_q;
+  logic                               take_free_match_input_q;
+  logic                               take_free_match_q;
+
+  assign min_table = conf_i.min;
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < NUM_INPUT; i++) begin
+      take_input_select_q[i] <= (take_i.input_idx == INPUT_W'(i));
+      for (int p = 0; p < NUM_PRIO; p++) begin
+        take_select_q[i][p] <= (take_i.input_idx == INPUT_W'(i)) && (take_i.prio == PRIO_W'(p));
+      end
+    end
+    take_cells_q <= take_i.cells;
+    take_op_match_input_q <= (target_input_q == take_i.input_idx);
+    take_op_match_q <= (target_input_q == take_i.input_idx) && (target_prio_q == take_i.prio);
+    take_free_match_input_q <= (free_input_i == take_i.input_idx);
+    take_free_match_q <= (free_input_i == take_i.input_idx) && (free_prio_i == take_i.prio);
+  end
+
+  assign check_forward = forward_matched(
+      op_record_q,
+      free_record_q,
+      take_op_match_input_q,
+      take_op_match_q,
+      take_free_match_input_q,
+      take_free_match_q
+  );
+
+  // Pool sizes of the sop, through the one-hot selects
+  logic [COUNT_W-1:0] take_min;
+  logic [COUNT_W-1:0] take_headroom;
+  logic [COUNT_W-1:0] take_credits;
+  logic               take_credit;
+  logic               take_lossless;
+
+  always_comb begin
+    take_min = '0;
+    take_headroom = '0;
+    take_credits = '0;
+    take_credit = 1'b0;
+    take_lossless = 1'b0;
+    for (int i = 0; i < NUM_INPUT; i++) begin
+      if (take_input_select_q[i]) take_credit |= conf_i.credit_mode[i];
+      for (int p = 0; p < NUM_PRIO; p++) begin
+        if (take_select_q[i][p]) begin
+          take_min |= min_table[i][p];
+          take_headroom |= conf_i.headroom[i][p];
+          take_credits |= conf_i.credits[i][p];
+          take_lossless |= conf_i.lossless[i][p];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    check_occ = '0;
+    check_shared = '0;
+    check_hdr = '0;
+    check_in_shared = '0;
+    for (int i = 0; i < NUM_INPUT; i++) begin
+      if (take_input_select_q[i]) check_in_shared |= widen(in_shared_q[i]);
+      for (int p = 0; p < NUM_PRIO; p++) begin
+        if (take_select_q[i][p]) begin
+          check_occ |= widen(occ_q[i][p]);
+          check_shared |= widen(shared_q[i][p]);
+          check_hdr |= widen(hdr_q[i][p]);
+        end
+      end
+    end
+  end
+
+  assign check_pool = widen(pool_q);
+  assign check_min = widen(take_min);
+  assign check_headroom = widen(take_headroom);
+  assign check_credits = widen(take_credits);
+  // The free of the record in flight leaves the reserved pool when it takes
+  // neither headroom nor shared cells.
+  assign check_free_reserved = check_forward.free_occ && !check_forward.free_shared
+      && !check_forward.free_hdr;
+  assign check_cells = widen_cells(take_cells_q);
+
+  always_ff @(posedge clk_i) begin
+    target_cells_q <= take_cells_q;
+    target_credit_q <= take_credit;
+    target_lossless_q <= take_lossless;
+
+    // Each check is the reserved use occ - shared - hdr with the records in
+    // flight, plus n - MIN, plus the counter it tests less its limit. In the
+    // headroom check hdr drops out.
+    check_credit_q <= add_terms(
+        '{
+            check_occ,
+            check_forward.occ,
+            minus_bit(check_forward.free_occ),
+            check_cells,
+            ~check_credits,
+            sum_t'(1),
+            '0,
+            '0,
+            '0,
+            '0,
+            '0,
+            '0
+        }
     );
-    check_fit_q <= snap_reserved + snap_cells - widen(snap_min);
-    check_over_q <= snap_reserved - widen(snap_min);
-    check_pool_q <= widen(
-        pool_q
-    ) + snap_forward.pool - sum_t'(snap_forward.free_pool) + snap_reserved + snap_cells - widen(
-        snap_min
-    ) - widen(
-        conf_i.t_h
+    check_fit_q <= add_terms(
+        '{
+            check_occ,
+            check_forward.occ,
+            ~check_shared,
+            ~check_forward.shared,
+            ~check_hdr,
+            ~check_forward.hdr,
+            ~check_min,
+            check_cells,
+            minus_bit(check_free_reserved),
+            sum_t'(5),
+            '0,
+            '0
+        }
     );
-    check_input_q <= widen(
-        snap_in_shared_now
-    ) + snap_forward.in_shared - sum_t'(snap_forward.free_in_shared) + snap_reserved + snap_cells -
-        widen(
-        snap_min
-    ) - widen(
-        conf_i.t_h_n
+    check_over_q <= add_terms(
+        '{
+            check_occ,
+            check_forward.occ,
+            ~check_shared,
+            ~check_forward.shared,
+            ~check_hdr,
+            ~check_forward.hdr,
+            ~check_min,
+            minus_bit(check_free_reserved),
+            sum_t'(5),
+            '0,
+            '0,
+            '0
+        }
     );
-    check_hdr_q <= widen(
-        snap_hdr_now
-    ) + snap_forward.hdr - sum_t'(snap_forward.free_hdr) + snap_reserved + snap_cells - widen(
-        snap_min
-    ) - widen(
-        snap_headroom
+    check_pool_q <= add_terms(
+        '{
+            check_pool,
+            check_forward.pool,
+            check_occ,
+            check_forward.occ,
+            ~check_shared,
+            ~check_forward.shared,
+            ~check_hdr,
+            ~check_forward.hdr,
+            ~check_min,
+            ~widen(conf_i.t_h),
+            check_cells + sum_t'(6),
+            minus_bit(check_forward.free_pool | check_free_reserved)
+        }
+    );
+    check_input_q <= add_terms(
+        '{
+            check_in_shared,
+            check_forward.in_shared,
+            check_occ,
+            check_forward.occ,
+            ~check_shared,
+            ~check_forward.shared,
+            ~check_hdr,
+            ~check_forward.hdr,
+            ~check_min,
+            ~widen(conf_i.t_h_n),
+            check_cells + sum_t'(6),
+            minus_bit(check_forward.free_in_shared | check_free_reserved)
+        }
+    );
+    check_hdr_q <= add_terms(
+        '{
+            check_occ,
+            check_forward.occ,
+            ~check_shared,
+            ~check_forward.shared,
+            ~check_min,
+            ~check_headroom,
+            check_cells,
+            minus_bit(check_forward.free_occ && !check_forward.free_shared),
+            sum_t'(4),
+            '0,
+            '0,
+            '0
+        }
     );
   end
 
@@ -271,7 +531,7 @@ module cs_bm_account
   // ---------------------------------------------------------------------------
 
   forward_t   target_forward;
-  sum_t       reserved_delta;
+  logic       target_free_reserved;
   sum_t       fit;
   sum_t       over;
   sum_t       credit_room;
@@ -287,20 +547,110 @@ module cs_bm_account
   logic       to_shared;
   logic       to_hdr;
 
-  assign target_forward = forward(op_record_q, free_record_q, target_input_q, target_prio_q);
-  assign reserved_delta = target_forward.occ - sum_t'(target_forward.free_occ)
-      - target_forward.shared + sum_t'(target_forward.free_shared)
-      - target_forward.hdr + sum_t'(target_forward.free_hdr);
+  assign target_forward = forward_matched(
+      op_record_q, free_record_q, op_match_input_q, op_match_q, free_match_input_q, free_match_q
+  );
+  // The record in flight changes the reserved use by occ - shared - hdr,
+  // and its free takes a reserved cell when it takes neither of the others.
+  assign target_free_reserved = target_forward.free_occ && !target_forward.free_shared
+      && !target_forward.free_hdr;
 
-  assign fit = check_fit_q + reserved_delta;
-  assign over = check_over_q + reserved_delta;
-  assign credit_room = check_credit_q + target_forward.occ - sum_t'(target_forward.free_occ);
-  assign pool_room = check_pool_q + target_forward.pool - sum_t'(target_forward.free_pool)
-      + reserved_delta;
-  assign input_room = check_input_q + target_forward.in_shared
-      - sum_t'(target_forward.free_in_shared) + reserved_delta;
-  assign hdr_room = check_hdr_q + target_forward.hdr - sum_t'(target_forward.free_hdr)
-      + reserved_delta;
+  assign fit = add_terms(
+      '{
+          check_fit_q,
+          target_forward.occ,
+          ~target_forward.shared,
+          ~target_forward.hdr,
+          sum_t'(2),
+          minus_bit(target_free_reserved),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
+  assign over = add_terms(
+      '{
+          check_over_q,
+          target_forward.occ,
+          ~target_forward.shared,
+          ~target_forward.hdr,
+          sum_t'(2),
+          minus_bit(target_free_reserved),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
+  assign credit_room = add_terms(
+      '{
+          check_credit_q,
+          target_forward.occ,
+          minus_bit(target_forward.free_occ),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
+  assign pool_room = add_terms(
+      '{
+          check_pool_q,
+          target_forward.pool,
+          target_forward.occ,
+          ~target_forward.shared,
+          ~target_forward.hdr,
+          sum_t'(2),
+          minus_bit(target_forward.free_pool | target_free_reserved),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
+  assign input_room = add_terms(
+      '{
+          check_input_q,
+          target_forward.in_shared,
+          target_forward.occ,
+          ~target_forward.shared,
+          ~target_forward.hdr,
+          sum_t'(2),
+          minus_bit(target_forward.free_in_shared | target_free_reserved),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
+  assign hdr_room = add_terms(
+      '{
+          check_hdr_q,
+          target_forward.occ,
+          ~target_forward.shared,
+          sum_t'(1),
+          minus_bit(target_forward.free_occ && !target_forward.free_shared),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
 
   // Reserved first, then the shared pool, then headroom, never split
   assign fits_reserved = (fit <= 0);
@@ -333,69 +683,148 @@ module cs_bm_account
   assign decision_o.kind = admit_kind;
 
   // Release of a cut packet's cells, headroom first, then shared, then
-  // reserved. A free on the same target in this cycle is released with them.
-  logic merge_free;
+  // reserved. A free on the same target in this cycle goes after it.
   sum_t release_count;
   sum_t hdr_left;
   sum_t both_left;
-  sum_t beyond_hdr;
+  sum_t neg_target_hdr;
+  sum_t neg_target_shared;
   sum_t target_occ;
-  sum_t target_hdr;
-  sum_t target_shared;
-  sum_t release_hdr;
-  sum_t release_shared;
+  logic [COUNT_W-1:0] target_hdr;
+  logic [COUNT_W-1:0] target_shared;
+  sum_t hdr_delta;
+  sum_t shared_delta;
 
-  assign merge_free = op_release_i && free_valid_i && (free_input_i == target_input_q)
-      && (free_prio_i == target_prio_q);
-  assign release_count = widen_cells(release_cells_i) + sum_t'(merge_free);
+  assign release_count = release_count_q;
 
   assign target_occ = base_occ_q + target_forward.occ - sum_t'(target_forward.free_occ);
-  assign target_hdr = base_hdr_q + target_forward.hdr - sum_t'(target_forward.free_hdr);
-  assign target_shared = base_shared_q + target_forward.shared - sum_t'(target_forward.free_shared);
-  assign hdr_left = base_hdr_q + target_forward.hdr - sum_t'(target_forward.free_hdr)
-      - release_count;
-  assign both_left = base_hdr_q + target_forward.hdr - sum_t'(target_forward.free_hdr)
-      + base_shared_q + target_forward.shared - sum_t'(target_forward.free_shared)
-      - release_count;
-  assign beyond_hdr = release_count - base_hdr_q - target_forward.hdr
-      + sum_t'(target_forward.free_hdr);
+  assign target_hdr = COUNT_W'(base_hdr_q + target_forward.hdr - sum_t'(target_forward.free_hdr));
+  assign target_shared = COUNT_W'(base_shared_q + target_forward.shared
+                                  - sum_t'(target_forward.free_shared));
+  assign hdr_left = add_terms(
+      '{
+          base_hdr_q,
+          target_forward.hdr,
+          minus_bit(target_forward.free_hdr),
+          ~release_count_q,
+          sum_t'(1),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
+  assign both_left = add_terms(
+      '{
+          base_hdr_q,
+          target_forward.hdr,
+          base_shared_q,
+          target_forward.shared,
+          minus_bit(target_forward.free_hdr | target_forward.free_shared),
+          ~release_count_q,
+          sum_t'(1),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
 
-  assign release_hdr = (hdr_left >= 0) ? release_count : target_hdr;
-  assign release_shared = (hdr_left >= 0) ? sum_t'(0) : ((both_left >= 0) ? beyond_hdr :
-                                                          target_shared);
+  // The deltas are selected from values negated beforehand, so that no
+  // adder follows the select. The shared part is release_count - target_hdr,
+  // which is -hdr_left.
+  assign neg_target_hdr = add_terms(
+      '{
+          ~base_hdr_q,
+          ~target_forward.hdr,
+          plus_bit(target_forward.free_hdr),
+          sum_t'(2),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
+  assign neg_target_shared = add_terms(
+      '{
+          ~base_shared_q,
+          ~target_forward.shared,
+          plus_bit(target_forward.free_shared),
+          sum_t'(2),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
+  assign hdr_delta = (hdr_left >= 0) ? -release_count : neg_target_hdr;
+  assign shared_delta = (hdr_left >= 0) ? sum_t'(0) : ((both_left >= 0) ? hdr_left :
+                                                       neg_target_shared);
 
   // Free split. A free needs no pool term and no shared use of its input.
   /* verilator lint_off UNUSEDSIGNAL */
-  forward_t               free_forward;
+  forward_t                   free_forward;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     [COUNT_W-1:0] free_occ_now;
-  logic     [COUNT_W-1:0] free_shared_now;
-  logic     [COUNT_W-1:0] free_hdr_now;
-  logic     [COUNT_W-1:0] free_in_shared_now;
-  sum_t                   free_occ_base;
-  sum_t                   free_shared_base;
-  sum_t                   free_hdr_base;
+  logic     [INPUT_IDX_W-1:0] free_row;
+  logic     [ PRIO_IDX_W-1:0] free_column;
+  logic     [    COUNT_W-1:0] free_occ_now;
+  logic     [    COUNT_W-1:0] free_shared_now;
+  logic     [    COUNT_W-1:0] free_hdr_now;
+  logic     [    COUNT_W-1:0] free_in_shared_now;
+  sum_t                       free_occ_base;
   // A count never reaches the top bits of its sum.
   /* verilator lint_off UNUSEDSIGNAL */
-  sum_t                   free_in_shared_sum;
+  sum_t                       free_shared_sum;
+  sum_t                       free_hdr_sum;
+  sum_t                       free_in_shared_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     [COUNT_W-1:0] free_in_shared_base;
+  logic     [    COUNT_W-1:0] free_shared_base;
+  logic     [    COUNT_W-1:0] free_hdr_base;
+  logic     [    COUNT_W-1:0] free_in_shared_base;
 
+  assign free_row = input_index(free_input_i);
+  assign free_column = prio_index(free_prio_i);
   assign free_forward = forward(op_record_q, free_record_q, free_input_i, free_prio_i);
-  assign free_occ_now = occ_q[input_index(free_input_i)][prio_index(free_prio_i)];
-  assign free_shared_now = shared_q[input_index(free_input_i)][prio_index(free_prio_i)];
-  assign free_hdr_now = hdr_q[input_index(free_input_i)][prio_index(free_prio_i)];
-  assign free_in_shared_now = in_shared_q[input_index(free_input_i)];
+  assign free_occ_now = occ_q[free_row][free_column];
+  assign free_shared_now = shared_q[free_row][free_column];
+  assign free_hdr_now = hdr_q[free_row][free_column];
+  assign free_in_shared_now = in_shared_q[free_row];
 
   assign free_occ_base = widen(free_occ_now) + free_forward.occ - sum_t'(free_forward.free_occ);
-  assign free_shared_base = widen(
+  assign free_shared_sum = widen(
       free_shared_now
   ) + free_forward.shared - sum_t'(free_forward.free_shared);
-  assign free_hdr_base = widen(free_hdr_now) + free_forward.hdr - sum_t'(free_forward.free_hdr);
+  assign free_hdr_sum = widen(free_hdr_now) + free_forward.hdr - sum_t'(free_forward.free_hdr);
   assign free_in_shared_sum = widen(
       free_in_shared_now
   ) + free_forward.in_shared - sum_t'(free_forward.free_in_shared);
+  assign free_shared_base = free_shared_sum[COUNT_W-1:0];
+  assign free_hdr_base = free_hdr_sum[COUNT_W-1:0];
   assign free_in_shared_base = free_in_shared_sum[COUNT_W-1:0];
+
+  // The free needs only whether headroom and shared use are zero, which we
+  // test without a carry chain.
+  logic free_hdr_zero;
+  logic free_shared_zero;
+
+  assign free_hdr_zero = sum_is(
+      widen(free_hdr_now), free_forward.hdr, sum_t'(free_forward.free_hdr)
+  );
+  assign free_shared_zero = sum_is(
+      widen(free_shared_now), free_forward.shared, sum_t'(free_forward.free_shared)
+  );
 
   // Records
   op_record_t   op_record;
@@ -407,14 +836,14 @@ module cs_bm_account
     op_record.input_idx = target_input_q;
     op_record.prio = target_prio_q;
     op_record.occ = COUNT_W'(target_occ);
-    op_record.shared = COUNT_W'(target_shared);
-    op_record.hdr = COUNT_W'(target_hdr);
+    op_record.shared = target_shared;
+    op_record.hdr = target_hdr;
     op_record.in_shared = COUNT_W'(base_in_shared_q + target_forward.in_shared
                                    - sum_t'(target_forward.free_in_shared));
     if (op_release_i) begin
       op_record.occ_delta = -release_count;
-      op_record.shared_delta = -release_shared;
-      op_record.hdr_delta = -release_hdr;
+      op_record.shared_delta = shared_delta;
+      op_record.hdr_delta = hdr_delta;
     end else begin
       op_record.occ_delta = widen_cells(target_cells_q);
       op_record.shared_delta = to_shared ? remainder : sum_t'(0);
@@ -422,19 +851,24 @@ module cs_bm_account
     end
 
     free_record = '0;
-    free_record.valid = free_valid_i && !merge_free;
-    free_record.same = op_admit_i && admit && (free_input_i == target_input_q)
+    free_record.valid = free_valid_i;
+    free_record.same = op_record.valid && (free_input_i == target_input_q)
         && (free_prio_i == target_prio_q);
     free_record.input_idx = free_input_i;
     free_record.prio = free_prio_i;
-    // A free on the target of this cycle's admission is released after it,
+    // A free on the target of this cycle's operation is released after it,
     // as the decision did not count the free.
-    free_record.from_hdr = (free_hdr_base != 0) || (free_record.same && to_hdr);
-    free_record.from_shared = !free_record.from_hdr
-        && ((free_shared_base != 0) || (free_record.same && to_shared));
+    if (free_record.same && op_release_i) begin
+      free_record.from_hdr = (hdr_left > 0);
+      free_record.from_shared = (hdr_left <= 0) && (both_left > 0);
+    end else begin
+      free_record.from_hdr = !free_hdr_zero || (free_record.same && to_hdr);
+      free_record.from_shared = !free_record.from_hdr
+          && (!free_shared_zero || (free_record.same && to_shared));
+    end
     free_record.occ = COUNT_W'(free_occ_base);
-    free_record.shared = COUNT_W'(free_shared_base);
-    free_record.hdr = COUNT_W'(free_hdr_base);
+    free_record.shared = free_shared_base;
+    free_record.hdr = free_hdr_base;
     free_record.in_shared = free_in_shared_base;
   end
 
@@ -465,21 +899,24 @@ module cs_bm_account
   sum_t free_in_shared_new;
   logic free_same_input;
   sum_t pool_new;
+  logic free_same;
+  logic free_from_shared;
+  sum_t op_pool_delta;
 
   assign free_same_input = free_record_q.valid && op_record_q.valid
       && (free_record_q.input_idx == op_record_q.input_idx);
 
-  assign op_occ_new = widen(
-      op_record_q.occ
-  ) + op_record_q.occ_delta - sum_t'(free_record_q.valid && free_record_q.same);
+  assign free_same = free_record_q.valid && free_record_q.same;
+  assign free_from_shared = free_record_q.valid && free_record_q.from_shared;
+  assign op_pool_delta = op_record_q.valid ? op_record_q.shared_delta : sum_t'(0);
+
+  assign op_occ_new = widen(op_record_q.occ) + op_record_q.occ_delta - sum_t'(free_same);
   assign op_shared_new = widen(
       op_record_q.shared
-  ) + op_record_q.shared_delta -
-      sum_t'(free_record_q.valid && free_record_q.same && free_record_q.from_shared);
+  ) + op_record_q.shared_delta - sum_t'(free_same && free_record_q.from_shared);
   assign op_hdr_new = widen(
       op_record_q.hdr
-  ) + op_record_q.hdr_delta -
-      sum_t'(free_record_q.valid && free_record_q.same && free_record_q.from_hdr);
+  ) + op_record_q.hdr_delta - sum_t'(free_same && free_record_q.from_hdr);
   assign op_in_shared_new = widen(
       op_record_q.in_shared
   ) + op_record_q.shared_delta - sum_t'(free_same_input && free_record_q.from_shared);
@@ -489,10 +926,7 @@ module cs_bm_account
   assign free_hdr_new = widen(free_record_q.hdr) - sum_t'(free_record_q.from_hdr);
   assign free_in_shared_new = widen(free_record_q.in_shared) - sum_t'(free_record_q.from_shared);
 
-  assign pool_new = widen(
-      pool_q
-  ) + (op_record_q.valid ? op_record_q.shared_delta : sum_t'(0)) -
-      sum_t'(free_record_q.valid && free_record_q.from_shared);
+  assign pool_new = widen(pool_q) + op_pool_delta - sum_t'(free_from_shared);
 
   for (genvar i = 0; i < NUM_INPUT; i++) begin : g_input
     logic op_input_hit;
@@ -560,6 +994,7 @@ module cs_bm_account
   sum_t                                       xon_pool_level_q;
   logic                                       pool_on;
   logic                                       pool_off;
+  logic [    NUM_INPUT-1:0]                   input_off;
   logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0] xoff_q;
 
   // Level changes reach the XON compare a cycle late, which no rule can see.
@@ -570,6 +1005,10 @@ module cs_bm_account
 
   assign pool_on  = (pool_q >= conf_i.t_h);
   assign pool_off = (widen(pool_q) <= xon_pool_level_q);
+
+  for (genvar i = 0; i < NUM_INPUT; i++) begin : g_input_off
+    assign input_off[i] = (widen(in_shared_q[i]) <= xon_input_level_q);
+  end
 
   // XOFF wins where both conditions hold (at hysteresis 0), so the state never
   // toggles from one cycle to the next on a level that stands still.
@@ -583,9 +1022,8 @@ module cs_bm_account
         assign active = !conf_i.credit_mode[i] && conf_i.lossless[i][p];
         assign on = (shared_q[i][p] >= conf_i.xoff[i][p]) || (in_shared_q[i] >= conf_i.t_h_n)
             || pool_on;
-        assign off = (hdr_q[i][p] == '0) && (shared_q[i][p] <= conf_i.xon[i][p]) && (widen(
-            in_shared_q[i]
-        ) <= xon_input_level_q) && pool_off;
+        assign off = (hdr_q[i][p] == '0) && (shared_q[i][p] <= conf_i.xon[i][p])
+            && input_off[i] && pool_off;
 
         always_ff @(posedge clk_i or negedge rst_ni) begin
           if (!rst_ni) begin
@@ -652,7 +1090,8 @@ module cs_bm_account
   else $error("release of %0d cells beyond the occupancy", release_count);
 
   free_counted_a :
-  assert property (free_valid_i |-> free_occ_base > 0)
+  assert property (free_valid_i |-> free_occ_base > ((free_record.same && op_release_i) ?
+      release_count : sum_t'(0)))
   else $error("free of input %0d, priority %0d with no cell counted", free_input_i, free_prio_i);
 
   op_counters_range_a :

@@ -33,10 +33,14 @@ module cs_bm_ingress
     input  logic [ADDR_W-1:0] free_addr_i,
     output logic              free_take_o,
 
-    output cs_bm_admit_t                  snap_o,
+    // Accounting: the cell taken, then the target of the next operation and
+    // its release, then the operation
+    output cs_bm_admit_t                  take_o,
+    output logic            [INPUT_W-1:0] target_input_o,
+    output logic            [ PRIO_W-1:0] target_prio_o,
+    output logic            [CELLS_W-1:0] release_cells_o,
     output logic                          op_admit_o,
     output logic                          op_release_o,
-    output logic            [CELLS_W-1:0] release_cells_o,
     input  cs_bm_decision_t               decision_i,
 
     output logic           link_wr_valid_o,
@@ -99,12 +103,12 @@ module cs_bm_ingress
     logic [PRIO_W-1:0] prio;
     logic [PORT_W-1:0] port;
     logic [LEN_W-1:0]  length;
-  } fields_t;
+  } cell_fields_t;
 
   typedef struct packed {
     logic               flush;
     logic [INPUT_W-1:0] input_idx;
-    fields_t            fields;
+    cell_fields_t       cell_fields;
     logic               credit_input;
     logic               depends;
     outcome_t           stored_outcome;
@@ -126,17 +130,18 @@ module cs_bm_ingress
   // Stage 0: queues, credits and the arbiter
   // ---------------------------------------------------------------------------
 
-  cell_t   [  NUM_INPUT-1:0]               head;
-  logic    [  NUM_INPUT-1:0]               empty;
-  logic    [  NUM_INPUT-1:0]               full;
-  logic    [  NUM_INPUT-1:0][CREDIT_W-1:0] stored;
-  logic    [  NUM_INPUT-1:0]               pop;
-  logic                                    take;
-  logic    [INPUT_IDX_W-1:0]               winner;
-  logic    [INPUT_IDX_W-1:0]               round_robin_q;
-  logic                                    bubble_q;
-  logic                                    loaded_q;
-  fields_t                                 head_fields;
+  cell_t        [  NUM_INPUT-1:0]               head;
+  logic         [  NUM_INPUT-1:0]               empty;
+  logic         [  NUM_INPUT-1:0]               full;
+  logic         [  NUM_INPUT-1:0][CREDIT_W-1:0] stored;
+  logic         [  NUM_INPUT-1:0]               pop;
+  logic                                         take;
+  logic         [INPUT_IDX_W-1:0]               winner;
+  logic         [INPUT_IDX_W-1:0]               round_robin_q;
+  logic                                         bubble_q;
+  logic                                         loaded_q;
+  cell_fields_t                                 head_fields;
+  logic         [    CELLS_W-1:0]               head_cells;
 
   for (genvar i = 0; i < NUM_INPUT; i++) begin : g_queue
     logic                granted_q;
@@ -200,6 +205,7 @@ module cs_bm_ingress
     pop[winner] = take;
   end
 
+  assign head_cells = cells_of(head_fields.length);
   assign head_fields.sop = head[winner].sop;
   assign head_fields.eop = head[winner].eop;
   assign head_fields.prio = head[winner].prio;
@@ -207,9 +213,10 @@ module cs_bm_ingress
   assign head_fields.length = head[winner].length;
 
   // Stage 1 register
-  logic                  stage1_valid_q;
-  logic    [INPUT_W-1:0] stage1_input_q;
-  fields_t               stage1_cell_q;
+  logic                       stage1_valid_q;
+  logic         [INPUT_W-1:0] stage1_input_q;
+  logic         [CELLS_W-1:0] stage1_cells_q;
+  cell_fields_t               stage1_cell_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -233,6 +240,7 @@ module cs_bm_ingress
     if (take) begin
       stage1_input_q <= INPUT_W'(winner);
       stage1_cell_q  <= head_fields;
+      stage1_cells_q <= head_cells;
     end
   end
 
@@ -240,32 +248,32 @@ module cs_bm_ingress
   // Stage 1: classification
   // ---------------------------------------------------------------------------
 
-  phase_e                     phase_q         [NUM_INPUT];
-  logic                       skip_credit_q   [NUM_INPUT];
-  logic     [     PORT_W-1:0] packet_port_q   [NUM_INPUT];
-  logic     [     PRIO_W-1:0] packet_prio_q   [NUM_INPUT];
-  logic     [      LEN_W-1:0] packet_length_q [NUM_INPUT];
-  logic     [    CELLS_W-1:0] packet_cells_q  [NUM_INPUT];
-  logic     [    CELLS_W-1:0] seen_q          [NUM_INPUT];
-  logic                       stored_q        [NUM_INPUT];
+  phase_e                         phase_q         [NUM_INPUT];
+  logic                           skip_credit_q   [NUM_INPUT];
+  logic         [     PORT_W-1:0] packet_port_q   [NUM_INPUT];
+  logic         [     PRIO_W-1:0] packet_prio_q   [NUM_INPUT];
+  logic         [      LEN_W-1:0] packet_length_q [NUM_INPUT];
+  logic         [    CELLS_W-1:0] packet_cells_q  [NUM_INPUT];
+  logic         [    CELLS_W-1:0] seen_q          [NUM_INPUT];
+  logic                           stored_q        [NUM_INPUT];
 
-  logic     [INPUT_IDX_W-1:0] in1;
-  fields_t                    cell1;
-  logic                       enabled;
-  logic                       length_bad;
-  logic                       index_bad;
-  logic     [    CELLS_W-1:0] cells1;
-  phase_e                     phase1;
-  logic     [    CELLS_W-1:0] packet_cells1;
-  logic     [    CELLS_W-1:0] seen1;
-  logic     [    CELLS_W-1:0] position1;
-  logic                       beyond1;
-  outcome_t                   stored_outcome;
-  outcome_t                   dropped_outcome;
-  next_t                      stored_next;
-  next_t                      dropped_next;
-  next_t                      next1;
-  logic                       packet_stored1;
+  logic         [INPUT_IDX_W-1:0] in1;
+  cell_fields_t                   cell1;
+  logic                           enabled;
+  logic                           length_bad;
+  logic                           index_bad;
+  logic         [    CELLS_W-1:0] cells1;
+  phase_e                         phase1;
+  logic         [    CELLS_W-1:0] packet_cells1;
+  logic         [    CELLS_W-1:0] seen1;
+  logic         [    CELLS_W-1:0] position1;
+  logic                           beyond1;
+  outcome_t                       stored_outcome;
+  outcome_t                       dropped_outcome;
+  next_t                          stored_next;
+  next_t                          dropped_next;
+  next_t                          next1;
+  logic                           packet_stored1;
 
   assign in1 = input_index(stage1_input_q);
   assign cell1 = stage1_cell_q;
@@ -273,7 +281,7 @@ module cs_bm_ingress
   assign length_bad = (cell1.length < LEN_W'(MIN_LEN)) || (cell1.length > LEN_W'(CFG.max_len));
   assign index_bad = (int'(cell1.port) >= int'(CFG.num_port))
       || (int'(cell1.prio) >= int'(CFG.num_prio));
-  assign cells1 = cells_of(cell1.length);
+  assign cells1 = stage1_cells_q;
   assign phase1 = phase_q[in1];
   assign packet_cells1 = packet_cells_q[in1];
   assign seen1 = seen_q[in1];
@@ -444,7 +452,6 @@ module cs_bm_ingress
   logic                       admitted;
   logic                       stored2;
   logic                       follow_q;
-  logic     [    CELLS_W-1:0] follow_cells_q;
 
   assign in2 = input_index(stage2_q.input_idx);
   assign outcome2 = (stage2_q.depends && !stored_q[in2]) ? stage2_q.dropped_outcome :
@@ -459,23 +466,81 @@ module cs_bm_ingress
   assign packet_stored1 = (admit_op && (in2 == in1)) ? decision_i.admit : stored_q[in1];
   assign next1 = ((phase1 == PH_PACKET) && !packet_stored1) ? dropped_next : stored_next;
 
-  // A release targets the packet's priority, an admission the cell's. When
-  // stage 1 is empty after a cut sop, the snapshot is of that sop's target,
-  // for the release that follows it.
-  always_comb begin
-    snap_o.input_idx = stage1_input_q;
-    snap_o.prio = ((phase1 == PH_PACKET) && !beyond1) ? packet_prio_q[in1] : cell1.prio;
-    snap_o.cells = cells1;
-    if (!stage1_valid_q) begin
-      snap_o.input_idx = stage2_q.input_idx;
-      snap_o.prio = stage2_q.fields.prio;
+  // A release targets the packet's priority, an admission the cell's. We
+  // form the target of the cell taken in stage 0 from its input's state as
+  // stage 1 leaves it, and register it. When nothing is taken after a cut
+  // sop, the target is that sop's, for the release that follows it.
+  logic [INPUT_IDX_W-1:0] winner_idx;
+  logic                   same_as_stage1;
+  logic                   winner_inside_now;
+  logic [     PRIO_W-1:0] target_if_stored;
+  logic [     PRIO_W-1:0] target_if_dropped;
+  logic [     PRIO_W-1:0] target_prio_now;
+  logic [     PRIO_W-1:0] target_prio_next;
+  logic [    INPUT_W-1:0] target_input_q;
+  logic [     PRIO_W-1:0] target_prio_q;
+
+  assign winner_idx = winner;
+  assign same_as_stage1 = stage1_valid_q && (in1 == winner_idx);
+
+  // Input state as it stands, and as stage 1 writes it in this cycle
+  assign winner_inside_now = (phase_q[winner_idx] == PH_PACKET)
+      && (seen_q[winner_idx] < packet_cells_q[winner_idx]);
+  assign target_prio_now = winner_inside_now ? packet_prio_q[winner_idx] : head_fields.prio;
+
+  // The target after the stage-1 cell is formed for a stored and for a
+  // dropped packet, and the late decision only picks one.
+  function automatic logic [PRIO_W-1:0] target_after(input phase_e phase, input logic start,
+                                                     input logic advance,
+                                                     input logic [PRIO_W-1:0] taken_prio);
+    logic in_packet;
+    logic [PRIO_W-1:0] prio;
+    if (start) begin
+      in_packet = (phase == PH_PACKET) && (cells1 > CELLS_W'(1));
+      prio = cell1.prio;
+    end else if (advance) begin
+      in_packet = (phase == PH_PACKET) && (position1 < packet_cells1);
+      prio = packet_prio_q[in1];
+    end else begin
+      in_packet = (phase == PH_PACKET) && !beyond1;
+      prio = packet_prio_q[in1];
+    end
+    return in_packet ? prio : taken_prio;
+  endfunction
+
+  assign target_if_stored = target_after(
+      stored_next.phase, stored_next.start, stored_next.advance, head_fields.prio
+  );
+  assign target_if_dropped = target_after(
+      dropped_next.phase, dropped_next.start, dropped_next.advance, head_fields.prio
+  );
+  assign target_prio_next = !same_as_stage1 ? target_prio_now :
+      (((phase1 == PH_PACKET) && !packet_stored1) ? target_if_dropped : target_if_stored);
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      target_input_q <= INPUT_W'(winner);
+      target_prio_q  <= target_prio_next;
+    end else begin
+      target_input_q <= stage1_input_q;
+      target_prio_q  <= cell1.prio;
     end
   end
+
+  assign target_input_o = target_input_q;
+  assign target_prio_o = target_prio_q;
+
+  // The cell taken now, for the accounting's admission checks a cycle later
+  assign take_o.input_idx = INPUT_W'(winner);
+  assign take_o.prio = head_fields.prio;
+  assign take_o.cells = head_cells;
 
   assign op_admit_o = admit_op;
   assign op_release_o = !soft_reset_i && (follow_q || (live2 && (outcome2.action != ACT_ADMIT)
       && outcome2.release_rest));
-  assign release_cells_o = follow_q ? follow_cells_q : outcome2.release_cells;
+  // The release of a cut sop follows it in the empty slot after it, and its
+  // cells go out with the target, a cycle ahead of the operation.
+  assign release_cells_o = stage1_valid_q ? stored_outcome.release_cells : outcome2.release_cells;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -490,7 +555,7 @@ module cs_bm_ingress
   always_ff @(posedge clk_i) begin
     stage2_q.flush <= soft_reset_i;
     stage2_q.input_idx <= stage1_input_q;
-    stage2_q.fields <= cell1;
+    stage2_q.cell_fields <= cell1;
     stage2_q.credit_input <= credit_mode_i[stage1_input_q];
     stage2_q.depends <= (phase1 == PH_PACKET);
     stage2_q.stored_outcome <= stored_outcome;
@@ -498,7 +563,6 @@ module cs_bm_ingress
     stage2_q.packet_port <= packet_port_q[in1];
     stage2_q.packet_prio <= packet_prio_q[in1];
     stage2_q.packet_length <= packet_length_q[in1];
-    follow_cells_q <= outcome2.release_cells;
   end
 
   // ---------------------------------------------------------------------------
@@ -593,10 +657,10 @@ module cs_bm_ingress
     append.bad = outcome2.bad;
     if (outcome2.action == ACT_ADMIT) begin
       append_valid  = admitted && outcome2.append;
-      append.port   = stage2_q.fields.port;
-      append.prio   = stage2_q.fields.prio;
+      append.port   = stage2_q.cell_fields.port;
+      append.prio   = stage2_q.cell_fields.prio;
       append.first  = ahead_q[in2];
-      append.length = stage2_q.fields.length;
+      append.length = stage2_q.cell_fields.length;
     end else begin
       append_valid  = live2 && outcome2.append;
       append.port   = stage2_q.packet_port;
@@ -611,10 +675,10 @@ module cs_bm_ingress
   always_comb begin
     in_event = '0;
     in_event.input_idx = stage2_q.input_idx;
-    in_event.prio = stage2_q.fields.prio;
+    in_event.prio = stage2_q.cell_fields.prio;
     err = '0;
     err.where = stage2_q.input_idx;
-    err.prio = stage2_q.fields.prio;
+    err.prio = stage2_q.cell_fields.prio;
     err.code = BERR_NONE;
     if (outcome2.action == ACT_ADMIT) begin
       event_valid = admit_op;
@@ -640,7 +704,7 @@ module cs_bm_ingress
   end
 
   assign credit_back = live2 && (outcome2.action == ACT_DISCARD) && outcome2.credit_back
-      && stage2_q.credit_input && (int'(stage2_q.fields.prio) < int'(CFG.num_prio));
+      && stage2_q.credit_input && (int'(stage2_q.cell_fields.prio) < int'(CFG.num_prio));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -670,7 +734,7 @@ module cs_bm_ingress
     in_event_o <= in_event;
     err_o <= err;
     credit_ret_o.input_idx <= stage2_q.input_idx;
-    credit_ret_o.prio <= stage2_q.fields.prio;
+    credit_ret_o.prio <= stage2_q.cell_fields.prio;
   end
 
   // Assertions
@@ -687,21 +751,21 @@ module cs_bm_ingress
 
   one_take_a :
   assert property ($onehot0(pop))
-  else $error("more than one fields taken");
+  else $error("more than one cell taken");
 
   no_take_before_init_a :
   assert property (take |-> init_done_i && loaded_q)
-  else $error("fields taken before init_done");
+  else $error("cell taken before init_done");
 
   answer_follows_take_a :
   assert property (take |-> ##3 enq_rsp_valid_o && enq_rsp_o.input_idx == $past(
       INPUT_W'(winner), 3
   ))
-  else $error("fields taken without its answer three cycles later");
+  else $error("cell taken without its answer three cycles later");
 
   answer_has_take_a :
   assert property (enq_rsp_valid_o |-> $past(take, 3))
-  else $error("answer without a taken fields");
+  else $error("answer without a taken cell");
 
   address_available_a :
   assert property (free_take_o |-> free_ready_i)
@@ -709,11 +773,11 @@ module cs_bm_ingress
 
   stored_after_load_a :
   assert property (stored2 |-> loaded_q)
-  else $error("fields stored before every input holds an address");
+  else $error("cell stored before every input holds an address");
 
   follow_slot_free_a :
   assert property (follow_q |-> !stage2_valid_q)
-  else $error("release of a cut sop met a fields in stage 2");
+  else $error("release of a cut sop met a cell in stage 2");
 
   for (genvar i = 0; i < NUM_INPUT; i++) begin : g_credit_check
     // Credits held by the sender: a credit pulsed in cycle k can be spent
@@ -731,11 +795,11 @@ module cs_bm_ingress
 
     transfer_without_credit_a :
     assert property (cell_valid_i[i] |-> outstanding_q != '0)
-    else $error("input %0d sent a fields without a credit", i);
+    else $error("input %0d sent a cell without a credit", i);
 
     queue_overflow_a :
     assert property (cell_valid_i[i] && full[i] |-> pop[i])
-    else $error("input %0d fields queue overflow", i);
+    else $error("input %0d cell queue overflow", i);
 
     credits_conserved_a :
     assert property (g_queue[i].granted_q |-> (CREDIT_W + 1)'(g_queue[i].owed_q)
