@@ -310,11 +310,13 @@ the three cycles before the soft reset still gets its ``enq_rsp``, whose
 ``drop`` may then be either value, and any address it got is reclaimed with
 the free list. ``IRQ_STATUS`` and ``IRQ_ENABLE`` are kept.
 
-The block cannot tell the cells that a credit input sent before it received
-the ``set`` from later ones, and returns their credits by the usual rules, so
-a sender that keeps sending across a soft reset can end up holding more than
-``CREDITS``. Senders are expected to stop before software issues a soft
-reset and to wait for the ``set``.
+The cells that an input discards after a soft reset, up to its next sop,
+return no credit, because the ``set`` already gives the sender its whole
+allocation. The block cannot tell the other cells that a credit input sent
+before it received the ``set`` from later ones, and returns their credits by
+the usual rules, so a sender that keeps sending across a soft reset can end
+up holding more than ``CREDITS``. Senders are expected to stop before
+software issues a soft reset and to wait for the ``set``.
 
 Register map
 ------------
