@@ -267,10 +267,10 @@ module cs_bm_queue
     walk_state_t                   state_q;
     walk_state_t                   state_d;
 
-    cs_bm_pkt_link_t               head_q       [NQ];
-    logic            [ ADDR_W-1:0] tail_q       [NQ];
-    logic            [COUNT_W-1:0] packets_q    [NQ];
-    logic            [COUNT_W-1:0] cells_q      [NQ];
+    cs_bm_pkt_link_t               head_q         [NQ];
+    logic            [ ADDR_W-1:0] tail_q         [NQ];
+    logic            [COUNT_W-1:0] packets_q      [NQ];
+    logic            [COUNT_W-1:0] cells_q        [NQ];
     logic            [     NQ-1:0] frozen_q;
 
     logic            [     NQ-1:0] in_progress;
@@ -281,6 +281,10 @@ module cs_bm_queue
     logic            [     NQ-1:0] append_here;
     logic            [     NQ-1:0] step_here;
     logic            [     NQ-1:0] keep_head;
+    logic            [COUNT_W-1:0] packets_more   [NQ];
+    logic            [COUNT_W-1:0] packets_less   [NQ];
+    logic            [COUNT_W-1:0] cells_next     [NQ];
+    logic            [     NQ-1:0] sent_q;
 
     logic                          link_land;
     logic                          pkt_land;
@@ -303,6 +307,8 @@ module cs_bm_queue
     logic                          current_ok;
     logic                          use_current;
     logic                          boundary;
+    logic                          drop;
+    logic                          select_nominal;
     logic                          select_valid;
     logic            [ PRIO_W-1:0] select_prio;
     logic            [PRIO_AW-1:0] selected;
@@ -313,6 +319,7 @@ module cs_bm_queue
     logic                          load_capture;
     logic                          hold_capture;
     logic                          link_read;
+    logic                          ready;
     logic                          pkt_read;
 
     assign current = state_q.prio[PRIO_AW-1:0];
@@ -353,13 +360,18 @@ module cs_bm_queue
 
     // Next packet at a boundary. The scheduler leaves the loaded queue out of
     // its choice, because only the walk knows whether that queue still has a
-    // packet once this one ends.
-    assign current_ok = eop && !freeze && !frozen_q[current] && !pick_i[p].loaded_paused
-        && after_one;
+    // packet once this one ends. The choice is made as if the words landing
+    // in this cycle were clean, and a double-bit error in one of them drops
+    // it, because the decoder's flags come too late to steer the RAM reads.
+    // The port then loads its next packet in its next step.
+    assign current_ok = send && last_cell && !state_q.freeze_pending && !frozen_q[current]
+        && !pick_i[p].loaded_paused && after_one;
     assign use_current = current_ok
         && (!pick_i[p].best_valid || state_q.prio > pick_i[p].best_prio);
     assign boundary = !send || eop;
-    assign select_valid = boundary && (use_current || pick_i[p].best_valid);
+    assign drop = cut || (commit && next_dbe);
+    assign select_nominal = (!send || last_cell) && (use_current || pick_i[p].best_valid);
+    assign select_valid = select_nominal && !drop;
     assign select_prio = use_current ? state_q.prio : pick_i[p].best_prio;
     assign selected = select_prio[PRIO_AW-1:0];
     assign select_head = (use_current && commit) ? next : head_q[selected];
@@ -376,12 +388,12 @@ module cs_bm_queue
         && append_i.prio == state_q.prio && has_one[current] && !has_two[current];
 
     // Reads
-    assign link_read = select_valid ? (select_head.cells != ONE_CELL)
-                                    : (send && !eop && state_q.left != TWO_CELLS);
-    assign pkt_read = select_valid && select_many;
+    assign link_read = select_nominal ? (select_head.cells != ONE_CELL && !drop)
+        : (send && !last_cell && !link_cut && state_q.left != TWO_CELLS);
+    assign pkt_read = select_nominal && select_many && !drop;
 
     assign port_result[p].link_re = link_read;
-    assign port_result[p].link_addr = select_valid ? select_head.first : link_next;
+    assign port_result[p].link_addr = select_nominal ? select_head.first : link_next;
     assign port_result[p].pkt_re = pkt_read;
     assign port_result[p].pkt_addr = select_head.first;
     assign port_result[p].send = send;
@@ -461,20 +473,15 @@ module cs_bm_queue
       end
     end
 
+    // A port may step once every two cycles, when the reads it issued have landed
+    assign ready = !state_q.cooldown && (!state_q.loaded || ((state_q.link_known || link_land)
+        && (!state_q.fetch_wait || pkt_land)));
+
     assign walk_o[p] = '{
             loaded: state_q.loaded,
             sop: state_q.sop,
             prio: state_q.prio,
-            ready:
-            !
-            state_q.cooldown
-            && (
-            !
-            state_q.loaded
-            || (
-            (state_q.link_known || link_land) && (!state_q.fetch_wait || pkt_land)
-            )
-            )
+            ready: ready
         };
 
     // Queue state. A take moves the fetched record into the head, and an
@@ -482,8 +489,17 @@ module cs_bm_queue
     always_comb begin
       for (int r = 0; r < NQ; r++) begin
         append_here[r] = append_port && append_i.prio == PRIO_W'(r);
-        step_here[r]   = step_i[p] && current == PRIO_AW'(r);
-        keep_head[r]   = (in_progress[r] || (step_here[r] && commit)) ? has_two[r] : has_one[r];
+        step_here[r] = step_i[p] && current == PRIO_AW'(r);
+        keep_head[r] = (in_progress[r] || (step_here[r] && commit)) ? has_two[r] : has_one[r];
+
+        // Both outcomes of the packet count, so that the late end of a step
+        // only selects between them. A sent cell leaves the cell count a
+        // cycle later, from a register, which no step sees because a port
+        // never steps in two cycles in a row.
+        packets_more[r] = packets_q[r] + COUNT_W'(1);
+        packets_less[r] = packets_q[r] - COUNT_W'(1);
+        cells_next[r]    = cells_q[r] + (append_here[r] ? COUNT_W'(append_i.cells) : '0)
+            - COUNT_W'(sent_q[r]);
       end
     end
 
@@ -494,17 +510,23 @@ module cs_bm_queue
           cells_q[r]   <= '0;
         end
         frozen_q <= '0;
+        sent_q   <= '0;
       end else if (soft_reset_i) begin
         for (int r = 0; r < NQ; r++) begin
           packets_q[r] <= '0;
           cells_q[r]   <= '0;
         end
         frozen_q <= '0;
+        sent_q   <= '0;
       end else begin
         for (int r = 0; r < NQ; r++) begin
-          packets_q[r] <= packets_q[r] + COUNT_W'(append_here[r]) - COUNT_W'(step_here[r] && eop);
-          cells_q[r] <= cells_q[r] + (append_here[r] ? COUNT_W'(append_i.cells) : '0)
-              - COUNT_W'(step_here[r] && send);
+          if (step_here[r] && eop) begin
+            packets_q[r] <= append_here[r] ? packets_q[r] : packets_less[r];
+          end else begin
+            packets_q[r] <= append_here[r] ? packets_more[r] : packets_q[r];
+          end
+          cells_q[r] <= cells_next[r];
+          sent_q[r]  <= step_here[r] && send;
           if (step_here[r] && freeze) frozen_q[r] <= 1'b1;
         end
       end
@@ -556,6 +578,10 @@ module cs_bm_queue
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         step_i[p] && send |-> !frozen_q[current])
     else $error("port %0d sent from frozen queue %0d", p, state_q.prio);
+
+    count_settled_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) step_i[p] |-> sent_q == '0)
+    else $error("port %0d stepped with a sent cell not yet counted", p);
 
     for (genvar r = 0; r < NQ; r++) begin : g_count_check
       cells_not_negative_a :
