@@ -689,6 +689,9 @@ module tb_cs_bm_queue_env
 
   task automatic phase_pause();
     for (int p = 0; p < NP; p++) quantum[p] = (p == 1) ? 8'd0 : 8'($urandom_range(255, 1));
+    // t_ns crosses a multiple of 2^32 on the way, where the pause timers
+    // take the step from both halves
+    t_ns = {t_ns[T_W-1:32] + 32'd1, 32'hfff0_0000};
     strict_check = 1'b0;
     pause_on = 1'b1;
     pause_rate = 40;
