@@ -125,6 +125,19 @@ The figure for several ports counts the cycles while at least two of them
 still hold cells. An idle port with a credit sends the sop of a packet
 appended in cycle a in cycle a+4.
 
+Choices the interface leaves open
+---------------------------------
+
+* A queue is released for the scheduler four cycles after t_ns reaches its
+  end, and a frame with a time of 0 in cycle c, with no other frame for the
+  queue in the three cycles before, lets a packet start on deq from c+5. A pause never ends early, so no packet starts while t_ns is
+  below its end.
+* A frame for a port whose quantum is 0 pauses nothing.
+* A packet appended to a higher queue in the cycle of a lower packet's sop
+  step does not stop that sop, because the queue counts are registered.
+* A cell stepped just before ``init_done_i`` falls is withdrawn and its
+  credit given back.
+
 Assertions
 ----------
 

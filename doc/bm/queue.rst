@@ -242,6 +242,23 @@ Soft reset
 one cycle. A port that was inside a packet sends no eop for it, and its
 next cell on deq is a sop.
 
+Choices the interface leaves open
+---------------------------------
+
+* ``QUEUE_PACKETS`` counts a packet until its eop has left, and
+  ``QUEUE_CELLS`` a cell until it has left, so a packet being sent still
+  counts.
+* ``length`` on deq is zero on every cell but the sop.
+* A frozen queue keeps, in ``QUEUE_CELLS`` and ``QUEUE_PACKETS``, the unsent
+  cells of a cut packet and every packet appended after the freeze. The error
+  record, and with it ``LOST_CELLS``, counts only the cells in the queue at
+  the freeze.
+* When the link word and the next record of one packet both fail in one
+  step, only ``BERR_LINK_DBE`` is reported.
+* ``queue_sbe_o[0]`` is the cell link RAM and ``queue_sbe_o[1]`` the packet
+  link RAM.
+* After a soft reset a port that was inside a packet sends no eop for it.
+
 Assertions
 ----------
 
