@@ -1,0 +1,317 @@
+Buffer manager test plan
+========================
+
+The top-level tests drive ``cs_bm_top`` through its pins only and check every
+answer against a transaction-level model written from the interface chapter
+(:doc:`interface`). Expected values never come from the design. Each test is
+selected with ``+TEST=name``, runs from a fixed seed, and is listed with its
+size in ``dv/bm/tests/suite.txt``. The designers' unit testbenches are
+listed in the same file as ``unit`` lines and described in their chapters.
+
+Testbench
+---------
+
+``tb_bm`` holds one block on a 2.5 ns clock at the size of the build: the
+full size (``BM_CFG_DEFAULT``, 8,192 cells), the layout size
+(``BM_CFG_LAYOUT``, 1,024 cells) or the small size (``BM_CFG_FORMAL``, two
+inputs, ports and priorities, 32 cells). The ``pair`` build holds two blocks
+at the layout size that feed each other. ``t_ns`` advances 2.5 ns a cycle.
+The environment samples every pin at the rising edge and drives at the
+falling edge. Its parts are these:
+
+==================  =============================================================
+Part                Job
+==================  =============================================================
+Sources (one per    The link partner of an input and its cell channel. The
+input)              source keeps the channel's credits (never more than
+                    ``in_depth``), puts a packet's cells on a wire of set delay
+                    and line rate, and can cut, lengthen or drop the sop or eop
+                    of a packet. As a PFC partner it stops starting packets of a
+                    priority a set number of cycles after a taken ``pfc_tx``,
+                    for the pause time in its own quanta, resumes at a time of
+                    0, and follows every refresh. As a credit sender it keeps its
+                    own count per priority, replaced by ``set`` and raised by
+                    increments after a set delay, and starts a packet only with
+                    credits for all of its cells.
+Ports (one per      A transmit FIFO of set depth (at most 255) that grants its
+port)               depth after reset and returns a credit for every cell it
+                    drains, at a set rate or at once.
+``pfc_rx`` driver   Frames at given cycles on any port.
+Cell memory         The datapath's memory: each stored cell's tag (input,
+                    packet, cell) is written at its address on ``enq_rsp`` and
+                    checked on ``deq``. An address handed out while its cell is
+                    stored, or within ``free_delay`` cycles of its ``deq``, is an
+                    error.
+AXI4-Lite master    One access at a time with random delays on every valid and
+                    ready. Writes reach the model in the cycle the block takes
+                    address and data.
+RAM taps            ``cs_bm_tb_ram_tap`` is bound into every ``cs_ram_1r1w``
+                    and flips chosen bits of the read data of one read (the next
+                    read of an address, or of any), as a stored-bit error would.
+                    A test picks a RAM by its instance path.
+Watchdog            A block with cells waiting and no ``enq_rsp`` or ``deq``
+                    for ``watchdog_limit`` cycles (20,000 unless a test sets
+                    it) fails the run, except in the test that waits for it.
+                    A cycle budget per test ends any run.
+==================  =============================================================
+
+The pin interface ``cs_bm_dut_if`` carries the checks that hold at the pins
+in any state: outputs known out of reset, ``pfc_tx`` and ``credit_tx`` held
+until taken, AXI responses held, and no ``deq`` while ``init_done_o`` is
+low.
+
+A test waits for the block to go quiet with ``settle()``: every source empty,
+every cell answered, every unfrozen queue empty, every port FIFO drained,
+every input holding its ``in_depth`` credits, no credit or pause on its way
+to a partner, no ``pfc_tx`` or ``credit_tx`` up and no register access open.
+``final_check()`` then compares the cell memory (empty but for frozen
+queues), the credits owed, the last PFC state sent, each credit sender's
+count, every counter and occupancy register and the error log with the
+model.
+
+Reference model
+---------------
+
+``cs_bm_model`` takes each cell in the order of its ``enq_rsp``, which is the
+order in which the block took them, and matches it with the oldest
+unanswered cell of its input. It keeps the input states of the table of cell
+outcomes, the occupancy counters with admission in the pool order and
+release in the opposite order, the XOFF state with its hysteresis and the
+headroom term, one queue per port and priority, the packet being sent on
+each port, the counters, the error log with its depth, ``IRQ_STATUS`` and
+the credits owed to each credit input. The staged and active sets are the
+registers 0x100 to 0x6FF, and ``CONFIG_APPLY`` computes the check bits from
+them.
+
+The interface leaves four windows, and the model handles each as follows.
+
+* Admission window. A release whose ``deq`` came in the cycle of a sop's
+  ``enq_rsp`` or the one before may count in its decision or not. The model
+  evaluates the decision with none, the first or both such releases counted,
+  takes the ones that give the drop flag the block gave, and reports an
+  error when none does. When the choices agree on the flag but leave
+  different counters, it keeps the count that the block used last time the
+  flag told them apart, and counts the case as guessed. Every test prints
+  both counts.
+* ``CONFIG_APPLY``. The model applies a set, and takes its ``BST_BUSY``
+  state, in the cycle the command is taken. Tests that apply a set under
+  load hold the counters still around the command (no cells in, every queue
+  paused), so the cycle of the switch does not matter.
+* Round robin. The model follows the order of ``enq_rsp`` and of ``deq``.
+  The testbench checks the arbitration around it: no input with a cell
+  queued waits through ``num_input`` answers of other inputs, and no port
+  gets two cells in two cycles.
+* Strict priority and pause. A packet start is an error when a higher queue
+  of the port had a packet appended six or more cycles before the port's
+  boundary and no pause touched it for four cycles, or when its own queue
+  was paused by a transfer two or more cycles before with ``t_ns`` still
+  below the pause's end.
+
+Latency bounds are checked on every transfer where the interface gives one:
+``enq_rsp`` no sooner than four cycles after the cell (exactly four in
+``latency``), ``pfc_tx`` with the new XOFF at most six cycles after the
+``enq_rsp`` of the sop that made it true, a refresh within ``REFRESH_NS``
+(plus 100 ns) while XOFF holds, and in ``latency`` and
+``err_pfc_disabled`` the sop on ``deq`` at most nine cycles after the eop was
+presented.
+
+Tests
+-----
+
+Sizes: the targets stated for the block (throughput, losslessness) and the
+one test whose pools need more than 1,024 cells (``config_edges``) run at the
+full size. Directed tests run at the layout size, which has the same fields
+and pipeline with fewer cells, so a run there is cheaper. Indices above the
+configured counts and a full log of four entries need the small size. The
+deadlock pair runs two blocks at the layout size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Test
+     - Size
+     - What it checks
+   * - ``throughput``
+     - full
+     - 100,000 cells of 64 to 9,216 bytes from every input to every port,
+       ports returning a credit for every cell at once: cells in and out
+       per cycle between the first and the last tenth, at least 0.98 each,
+       and nothing dropped.
+   * - ``review_b7``
+     - full
+     - The same with two ports busy (20,000 cells): one cell out per cycle.
+   * - ``one_port``
+     - full
+     - Every packet to port 0, offered at just over half a cell per cycle:
+       at least 0.49 cells out per cycle.
+   * - ``latency``
+     - layout
+     - Cells one at a time: ``enq_rsp`` in c+4, sop on ``deq`` by c+9 after
+       the eop. Then six one-cell packets of a lossless priority whose XOFF
+       level is 2 to a paused port: ``pfc_tx`` at most 6 cycles after the
+       crossing ``enq_rsp``.
+   * - ``credit_rate``
+     - layout
+     - One credit input at 100 Gb/s with 9,216-byte packets and a 100-cycle
+       wire each way: at the stated credits (bandwidth times the round trip
+       with the store-and-forward time, plus two maximum packets) at least
+       95 % of line rate; with one and a half packets at most 90 %.
+   * - ``lossless``
+     - full
+     - 1,000,000 cells of congested random traffic: six PFC inputs with two
+       lossless priorities each and partners that stop within 8 cycles, two
+       credit inputs with credit senders, ports draining at 0.06 to 0.13
+       cells a cycle and random pauses. No lossless packet dropped, no
+       credit violation; at the end every counter at zero and the address
+       check.
+   * - ``review_b1``
+     - layout
+     - On every input: cut short, run long, sop inside a packet, zero-length
+       sop, and a sop with eop on a longer packet; then the address check and
+       the counters at zero.
+   * - ``review_b2``
+     - layout
+     - Two lossless priorities of input 0, one to a port paused by
+       ``pfc_rx`` and one draining, partner reacting after 30 cycles: the
+       paused priority uses headroom and stays in XOFF while the other
+       drains, every ``pfc_tx`` matches the model, and nothing lossless is
+       dropped.
+   * - ``review_b3``
+     - layout
+     - ``CREDITS`` one below a maximum packet gives ``BST_CREDITS``; at
+       exactly one maximum packet the sender moves 9,216-byte packets one at
+       a time with no violation.
+   * - ``review_b4``
+     - layout
+     - With the pool three fifths full and every queue paused: a set that
+       makes an idle input a credit input and leaves less than the use gives
+       ``BST_BUSY`` and changes nothing; a set of reserved cells that still
+       fits applies.
+   * - ``review_b5``
+     - layout
+     - A credit input stopped, drained, disabled, resized and enabled under
+       traffic: its sender's count is replaced by the set and no credit is
+       violated. Then a soft reset under traffic and the address check.
+   * - ``review_b6``
+     - layout
+     - ``BST_XON`` at each edge (XOFF 0, XON above XOFF, T_H_N 0, the
+       hysteresis values above their limits), then traffic with XON equal to
+       XOFF, XOFF at 1 and both hysteresis values at their limits: every XOFF
+       comes back to XON.
+   * - ``review_b8``
+     - layout
+     - A double-bit error in the cell link of the fifth cell of a packet
+       being sent: eop and bad there, the queue frozen with its cells lost,
+       the port's other queues go on; then a soft reset and the address check.
+   * - ``headroom_without_xoff``
+     - layout
+     - The case of finding S1: a lossless packet admitted to headroom while no
+       XOFF term holds. It fails while the XOFF rule leaves headroom out.
+   * - ``err_lossy``
+     - layout
+     - Lossy drops at a small T_H: counted in ``DROPPED``, not logged.
+   * - ``err_headroom``
+     - layout
+     - A partner that ignores PFC overruns the headroom: ``BERR_HEADROOM``,
+       counters, ``irq_o``, ``IRQ_STATUS`` cleared by a write.
+   * - ``err_credit``
+     - layout
+     - A sender starts a packet without credits: ``BERR_CREDIT`` and its
+       credits never come back.
+   * - ``err_malformed``
+     - layout
+     - Every malformed kind but the index: no sop, three lengths out of range,
+       cut, long, sop inside a stored and inside a dropped packet.
+   * - ``err_index``
+     - small
+     - Priority or port at or above the count: ``MAL_INDEX``.
+   * - ``err_log_full``
+     - small
+     - More errors than the log holds: ``LOG_DROPPED`` and ``IRQ_STATUS[1]``.
+   * - ``err_disabled``
+     - layout
+     - Cells at disabled inputs: ``DISABLED_DROPS``, not logged.
+   * - ``err_pfc_disabled``
+     - layout
+     - A ``pfc_rx`` frame with a pause time on a priority without its enable
+       bit: that priority still starts within nine cycles.
+   * - ``err_sbe``
+     - layout
+     - One flipped bit in a read of each RAM, after the free list has handed
+       out every address once: corrected, counted, no cell damaged.
+   * - ``err_dbe_packet``
+     - layout
+     - A double-bit error in the packet link behind the head packet of a
+       paused queue: the head packet completes, the queue freezes before the
+       next, ``LOST_CELLS`` and the log; then a soft reset.
+   * - ``err_dbe_free``
+     - layout
+     - A double-bit error in a read of the free FIFO: one address lost and
+       logged; then a soft reset and the address check.
+   * - ``reset_traffic``
+     - layout
+     - Three resets in mid-traffic with backpressure on ``pfc_tx`` and
+       ``credit_tx``: a register read taken in the first cycle after reset,
+       ``init_done_o`` within 64 cycles, a cell in the first cycle the input
+       holds a credit.
+   * - ``soft_reset_traffic``
+     - layout
+     - Three soft resets in mid-traffic: ``init_done_o`` low for
+       ``free_delay`` to 64 cycles, the cell memory's reuse check across it,
+       a register read and cells in the first cycle after it, the credit sets
+       of the credit input; then the address check.
+   * - ``config_edges``
+     - full
+     - Each check of ``CONFIG_APPLY`` at its edge and one past it, two checks
+       at once, ``BST_BUSY`` for an enabled input, an unknown command, and
+       every register of the staged and active sets read back.
+   * - ``random_mix``
+     - layout, small
+     - A random set (credit inputs, lossless priorities, reserved cells,
+       levels, hysteresis, quanta), random traffic with 8 % malformed
+       packets, throttled sources, random port rates and FIFO depths, random
+       pauses, ready at 50 to 100 % on ``pfc_tx`` and ``credit_tx`` and
+       register reads under traffic. Five seeds, two of them from X.
+   * - ``smoke``
+     - layout
+     - Four packets on every input, from 64 to 9,216 bytes; also from X.
+   * - ``deadlock_partition``
+     - pair
+     - The tutorial's two-switch case: each block's local source sends to the
+       other block through port 1, and the link input's traffic goes to the
+       local sink, lossless, ``MIN`` 0 on the link inputs, T_H_N at T_H / 2.
+       Over 60,000 cycles both sinks receive cells in every 10,000-cycle
+       window; then both drain and pass the final checks.
+   * - ``deadlock_watchdog``
+     - pair
+     - The same with T_H_N at T_H. The local sources fill both pools, both
+       blocks pause their link inputs and nothing moves. The run passes when
+       the watchdog reports the stop (5,000 cycles without a cell) and both
+       link inputs are in XOFF, and fails when the watchdog never fires.
+
+The address check, at the end of the tests named above, shows that every
+address came back. It applies the reset set, pauses every queue, and sends
+one-cell lossy packets from every input until each input's shared use stops
+at T_H_N. The pool then holds ``num_cell - num_input - free_delay`` cells at
+once, which is every address but those held ahead by the inputs, and the
+cell memory sees each of them handed out once. A leak of up to
+``free_delay`` addresses would still pass it. The address proof at the formal
+size covers that.
+
+Review rows
+-----------
+
+====  ===================================================================
+Row   Tests
+====  ===================================================================
+B1    ``review_b1``, ``err_malformed``, and malformed packets in
+      ``random_mix``
+B2    ``review_b2``
+B3    ``review_b3``, ``credit_rate``, ``config_edges``
+B4    ``review_b4``
+B5    ``review_b5``, ``soft_reset_traffic``
+B6    ``review_b6``, ``config_edges``
+B7    ``review_b7``, ``throughput``, ``one_port``
+B8    ``review_b8``
+====  ===================================================================
