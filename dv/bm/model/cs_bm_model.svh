@@ -240,7 +240,7 @@ class cs_bm_model;
   // among the outcomes that differ
   function bit admit(int unsigned i, int unsigned p, int unsigned n, bit seen_drop);
     cs_bm_acct trial[$];
-    cs_bm_decision_t decision[$];
+    cs_bm_admission_t decision[$];
     int unsigned fits[$];
     int unsigned chosen;
     bit differ;
@@ -277,7 +277,7 @@ class cs_bm_model;
     return record_decision(i, p, decision[chosen]);
   endfunction
 
-  function bit record_decision(int unsigned i, int unsigned p, cs_bm_decision_t d);
+  function bit record_decision(int unsigned i, int unsigned p, cs_bm_admission_t d);
     int unsigned k = 8 * i + p;
     if (acct.admitted(d)) begin
       admitted[k]++;
@@ -288,6 +288,9 @@ class cs_bm_model;
       DROP_LOSSY: lossy_drops++;
       DROP_HEADROOM: begin
         lossless_drops++;
+        $display("model: lossless drop of input %0d priority %0d: XOFF %0d, headroom %0d of %0d, shared %0d, input shared %0d of %0d, pool %0d of %0d",
+                 i, p, acct.xoff[k], acct.hdr[k], active.headroom[k], acct.shr[k],
+                 acct.in_shared[i], active.t_h_n, acct.pool, active.t_h);
         headroom_ovf[i]++;
         log_error(BERR_HEADROOM, MAL_NONE, i, p, 1);
       end
@@ -403,6 +406,7 @@ class cs_bm_model;
       acct.release_cell(active, pending[0].input_idx, pending[0].prio);
       void'(pending.pop_front());
     end
+    acct.eval_dirty(active);
   endfunction
 
   // Apply every release at once, for checks at rest

@@ -13,7 +13,7 @@ typedef struct {
   cs_bm_admit_e kind;
   int reserved;
   int rest;
-} cs_bm_decision_t;
+} cs_bm_admission_t;
 
 class cs_bm_acct;
 
@@ -27,8 +27,10 @@ class cs_bm_acct;
   longint unsigned xoff_count[NUM_QUEUE_MAX];
   int hdr_peak[NUM_QUEUE_MAX];
 
-  // Per-input XOFF state changes, kept for the pfc_tx checks
+  // Per-input XOFF state changes, kept for the pfc_tx checks, and the
+  // inputs whose counters moved since the last evaluation
   bit changed[NUM_INPUT_MAX];
+  bit dirty[NUM_INPUT_MAX];
   bit pool_high;
   bit pool_low;
 
@@ -48,6 +50,7 @@ class cs_bm_acct;
     for (int i = 0; i < NUM_INPUT_MAX; i++) begin
       in_shared[i] = 0;
       changed[i] = 0;
+      dirty[i] = 0;
     end
     pool = 0;
     pool_high = 0;
@@ -65,6 +68,7 @@ class cs_bm_acct;
     other.xoff_count = xoff_count;
     other.hdr_peak = hdr_peak;
     other.changed = changed;
+    other.dirty = dirty;
     other.pool_high = pool_high;
     other.pool_low = pool_low;
     return other;
@@ -76,8 +80,8 @@ class cs_bm_acct;
   endfunction
 
   // Admission of n cells of (i,p), without changing anything
-  function cs_bm_decision_t decide(cs_bm_set s, int i, int p, int n);
-    cs_bm_decision_t d;
+  function cs_bm_admission_t decide(cs_bm_set s, int i, int p, int n);
+    cs_bm_admission_t d;
     int k = 8 * i + p;
     int free_min;
     d.reserved = 0;
@@ -98,11 +102,11 @@ class cs_bm_acct;
     return d;
   endfunction
 
-  function bit admitted(cs_bm_decision_t d);
+  function bit admitted(cs_bm_admission_t d);
     return d.kind inside {ADMIT_RESERVED, ADMIT_SHARED, ADMIT_HEADROOM, ADMIT_CREDIT};
   endfunction
 
-  function void apply(cs_bm_set s, int i, int p, int n, cs_bm_decision_t d);
+  function void apply(cs_bm_set s, int i, int p, int n, cs_bm_admission_t d);
     int k = 8 * i + p;
     if (!admitted(d)) return;
     occ[k] += n;
@@ -112,10 +116,7 @@ class cs_bm_acct;
         in_shared[i] += d.rest;
         pool += d.rest;
       end
-      ADMIT_HEADROOM: begin
-        hdr[k] += d.rest;
-        if (hdr[k] > hdr_peak[k]) hdr_peak[k] = hdr[k];
-      end
+      ADMIT_HEADROOM: hdr[k] += d.rest;
       default: ;
     endcase
     update_xoff(s, i, p);
@@ -134,18 +135,26 @@ class cs_bm_acct;
     update_xoff(s, i, p);
   endfunction
 
-  // Re-evaluate the XOFF state of the priorities a change can reach: (i,p),
-  // every priority of input i, or every input when the pool term moved
+  // The XOFF state and the headroom peaks follow the counters as they
+  // stand at the end of a cycle, after every admission and release of it
   function void update_xoff(cs_bm_set s, int i, int p);
+    dirty[i] = 1;
+  endfunction
+
+  // Re-evaluate the priorities a change can reach: every priority of a
+  // moved input, or every input when the pool term moved
+  function void eval_dirty(cs_bm_set s);
     bit high = pool >= int'(s.t_h);
     bit low = pool <= int'(s.t_h) - int'(s.hyst_pool);
-    if (high != pool_high || low != pool_low) begin
-      pool_high = high;
-      pool_low = low;
-      eval_all(s);
-    end else begin
-      for (int q = 0; q < s.cfg.num_prio; q++) eval_xoff(s, i, q);
-    end
+    for (int i = 0; i < s.cfg.num_input; i++)
+      if (dirty[i])
+        for (int p = 0; p < s.cfg.num_prio; p++)
+          if (hdr[8*i+p] > hdr_peak[8*i+p]) hdr_peak[8*i+p] = hdr[8*i+p];
+    if (high != pool_high || low != pool_low) eval_all(s);
+    else
+      for (int i = 0; i < s.cfg.num_input; i++)
+        if (dirty[i]) for (int q = 0; q < s.cfg.num_prio; q++) eval_xoff(s, i, q);
+    for (int i = 0; i < NUM_INPUT_MAX; i++) dirty[i] = 0;
   endfunction
 
   function void eval_all(cs_bm_set s);
@@ -173,7 +182,7 @@ class cs_bm_acct;
       xoff[k] = 1;
       xoff_count[k]++;
       changed[i] = 1;
-    end else if (xoff[k] && off) begin
+    end else if (xoff[k] && off && !on) begin
       xoff[k] = 0;
       changed[i] = 1;
     end

@@ -172,14 +172,20 @@ class cs_bm_env;
     track_init();
 
     for (int i = 0; i < cfg.num_input; i++) begin
-      source[i].sample(vif.init_done, vif.cell_credit[i]);
+      // A cell taken just before a soft reset frees its entry after init_done fell
+      source[i].sample(vif.init_done || soft_fall != 0 && cycle <= soft_fall + 3, vif.cell_credit[i]);
       if (vif.cell_valid[i]) presented[i].push_back(source[i].driving);
     end
     if (vif.deq_valid) take_deq(vif.deq);
     for (int p = 0; p < cfg.num_port; p++) if (vif.port_credit[p]) port_credits[p]++;
     if (vif.enq_rsp_valid) take_enq_rsp(vif.enq_rsp);
     for (int p = 0; p < cfg.num_port; p++)
-      if (vif.pfc_rx_valid[p]) model.pfc_rx(p, vif.pfc_rx[p], cycle, t_ns);
+      if (vif.pfc_rx_valid[p]) begin
+        if (debug)
+          $display("%s cycle %0d: pfc_rx port %0d enable 0x%02h time %0d", name, cycle, p,
+                   vif.pfc_rx[p].class_enable, vif.pfc_rx[p].pause_time[0]);
+        model.pfc_rx(p, vif.pfc_rx[p], cycle, t_ns);
+      end
     for (int i = 0; i < cfg.num_input; i++) begin
       check_pfc_tx(i);
       check_credit_tx(i);
@@ -253,6 +259,7 @@ class cs_bm_env;
   endfunction
 
   function void expect_sets(int unsigned i);
+    source[i].await_sets();
     expect_set[i].delete();
     for (int p = 0; p < cfg.num_prio; p++) expect_set[i].push_back(p);
     for (int p = 0; p < cfg.num_prio; p++) source[i].credit_limit[p] = model.active.credits[8*i+p];
@@ -398,6 +405,9 @@ class cs_bm_env;
         end
       end
       if (vif.pfc_tx_ready[i]) begin
+        if (debug)
+          $display("%s cycle %0d: pfc_tx input %0d taken, XOFF 0x%02h, the model has 0x%02h", name,
+                   cycle, i, vector, xoff_history[i][$].vector);
         if (!xoff_seen(i, vector, 24))
           bm_error($sformatf("%s: pfc_tx of input %0d taken with XOFF 0x%02h, the model had 0x%02h",
                              name, i, vector, xoff_history[i][$].vector));
@@ -488,6 +498,7 @@ class cs_bm_env;
     end
     case (addr)
       REG_INPUT_ENABLE: begin
+        for (int i = 0; i < cfg.num_input; i++) if (!data[i]) source[i].await_sets();
         rising = model.set_enable(data[NUM_INPUT_MAX-1:0]);
         for (int i = 0; i < cfg.num_input; i++)
           if (rising[i] && model.active.credit_mode[i]) expect_sets(i);
@@ -531,8 +542,8 @@ class cs_bm_env;
   endfunction
 
   function void check_watchdog();
-    if (watchdog_limit == 0 || watchdog_fired) return;
-    if (!work_pending()) begin
+    if (watchdog_fired) return;
+    if (watchdog_limit == 0 || !work_pending()) begin
       last_progress = cycle;
       return;
     end
@@ -862,6 +873,11 @@ class cs_bm_env;
     read_check(REG_LOG_LEVEL, entries, '1, "LOG_LEVEL");
     for (int e = 0; e <= entries; e++) begin
       expected = model.log_info(mask, data, data_mask);
+      if (debug) begin
+        logic [31:0] seen;
+        read_ok(REG_LOG_INFO, seen);
+        $display("%s: log entry %0d: LOG_INFO 0x%08h, the model has 0x%08h", name, e, seen, expected);
+      end
       read_check(REG_LOG_INFO, expected, mask, $sformatf("LOG_INFO of entry %0d", e));
       if (data_mask != 0) read_check(REG_LOG_DATA, data, data_mask, $sformatf("LOG_DATA of entry %0d", e));
       if (e < entries) write_ok(REG_LOG_POP, 32'h1);

@@ -49,6 +49,8 @@ class cs_bm_source;
   // Link partner
   bit credit_mode;
   int credits[NUM_PRIO_MAX];
+  // A credit sender starts nothing of a priority until its set has come
+  bit set_seen[NUM_PRIO_MAX];
   int unsigned credit_limit[NUM_PRIO_MAX];
   int unsigned credit_slack;
   longint unsigned pause_until[NUM_PRIO_MAX];
@@ -104,6 +106,7 @@ class cs_bm_source;
     channel_credits = 0;
     for (int p = 0; p < NUM_PRIO_MAX; p++) begin
       credits[p] = 0;
+      set_seen[p] = 0;
       credit_limit[p] = 0;
       pause_until[p] = 0;
     end
@@ -120,6 +123,11 @@ class cs_bm_source;
     cells_presented = 0;
     first_cycle = 0;
     last_cycle = 0;
+  endfunction
+
+  // The input was disabled or soft reset: wait for new sets
+  function void await_sets();
+    for (int p = 0; p < NUM_PRIO_MAX; p++) set_seen[p] = 0;
   endfunction
 
   function void push(cs_bm_send packet);
@@ -160,7 +168,7 @@ class cs_bm_source;
   function bit may_start(cs_bm_send packet, logic [63:0] t_ns, longint unsigned cycle);
     if (packet.at > cycle) return 0;
     if (credit_mode && !packet.ignore_credits)
-      return credits[packet.prio] >= int'(packet.cells > cells_for(packet.length) ? packet.cells
+      return set_seen[packet.prio % NUM_PRIO_MAX] && credits[packet.prio % NUM_PRIO_MAX] >= int'(packet.cells > cells_for(packet.length) ? packet.cells
                                                    : cells_for(packet.length));
     return !paused(packet.prio, t_ns);
   endfunction
@@ -205,6 +213,7 @@ class cs_bm_source;
       cs_bm_credit_t credit = credit_due[0].credit;
       if (credit.set) begin
         credits[credit.prio] = credit.count;
+        set_seen[credit.prio] = 1;
         sets_seen++;
       end else credits[credit.prio] += credit.count;
       if (credits[credit.prio] > int'(credit_limit[credit.prio] + credit_slack))

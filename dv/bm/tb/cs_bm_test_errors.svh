@@ -23,7 +23,8 @@ class cs_bm_test_err_lossy extends cs_bm_test;
     while (!env.sources_idle()) env.wait_cycles(8);
     env.wait_cycles(20);
     if (env.model.lossy_drops == 0) bm_error("err_lossy: nothing was dropped");
-    env.final_check();
+    env.check_counters();
+    env.check_log();
     pause_all(0);
     env.watchdog_limit = 20_000;
     settle();
@@ -57,7 +58,8 @@ class cs_bm_test_err_headroom extends cs_bm_test;
     env.wait_cycles(20);
     if (env.model.headroom_ovf[2] == 0) bm_error("err_headroom: no headroom overflow");
     if (env.vif.irq !== 1'b1) bm_error("err_headroom: irq_o low after a logged error");
-    env.final_check();
+    env.check_counters();
+    env.check_log();
     env.write_ok(REG_IRQ_STATUS, 32'h1);
     env.check_register(REG_IRQ_STATUS);
     pause_all(0);
@@ -95,8 +97,6 @@ class cs_bm_test_err_credit extends cs_bm_test;
     pause_all(0);
     env.watchdog_limit = 20_000;
     settle();
-    // The violating packet's credits never come back to the sender
-    env.source[3].credits[1] += cells_for(2000);
     env.final_check();
   endtask
 
@@ -111,6 +111,7 @@ class cs_bm_test_err_malformed extends cs_bm_test;
 
   virtual task body();
     cs_bm_send item;
+    int unsigned bad_lengths[$] = '{0, MIN_LEN - 1, cfg.max_len + 1};
     cs_bm_set s = new(cfg);
     s.t_h = 20;
     s.t_h_n = 20;
@@ -119,10 +120,11 @@ class cs_bm_test_err_malformed extends cs_bm_test;
     item = env.packet(1, 2, 3, 500);
     item.cells = 1;
     item.sop_first = 0;
-    // Lengths out of range
-    env.send(1, 2, 3, 0);
-    env.send(1, 2, 3, MIN_LEN - 1);
-    env.send(1, 2, 3, cfg.max_len + 1);
+    // Lengths out of range, each on one cell
+    foreach (bad_lengths[n]) begin
+      item = env.packet(1, 2, 3, bad_lengths[n]);
+      item.cells = 1;
+    end
     env.send(1, 2, 3, cfg.max_len);
     // Cut and long
     item = env.packet(1, 2, 3, 1000);

@@ -8,9 +8,9 @@ class cs_bm_test_memory extends cs_bm_test;
     cs_bm_ram_tap tap;
     string words[$];
     case (which)
-      "link": words = '{"u_queue", "cell_link"};
-      "packet": words = '{"u_queue", "pkt_link"};
-      default: words = '{"u_freelist"};
+      "link": words = '{"u_queue", "u_link_ram"};
+      "packet": words = '{"u_queue", "u_pkt_ram"};
+      default: words = '{"u_freelist", "u_ram"};
     endcase
     tap = find_tap(words);
     if (tap == null) begin

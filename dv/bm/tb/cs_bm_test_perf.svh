@@ -127,23 +127,33 @@ class cs_bm_test_latency extends cs_bm_test;
     $display("latency: enq_rsp 4 cycles after each cell, sop on deq at most %0d cycles after the eop",
              env.sop_latency_max);
 
-    // XOFF: priority 3 of input 0 crosses its level of 2 shared cells while its port is paused
-    s = pfc_set(8'b0000_1000, 200, 0, 8'h01);
-    s.xoff[3] = 2;
-    s.xon[3] = 0;
-    configure(s, all_inputs());
-    env.pfc_rx(5, 8'b0000_1000, 16'hFFFF);
-    env.wait_cycles(4);
-    for (int n = 0; n < 6; n++) begin
-      env.send(0, 3, 5, 128);
+    // XOFF from each of its three terms in turn: priority 3 of input 0
+    // crosses its own level, the input's T_H_N, or the pool's T_H, with one
+    // cell packets to a paused port
+    for (int term = 0; term < 3; term++) begin
+      s = pfc_set(8'b0000_1000, 200, 0, 8'h01);
+      s.xoff[3] = term == 0 ? 4 : s.t_h_n;
+      s.xon[3] = 0;
+      if (term == 1) s.t_h_n = 4;
+      if (term == 2) begin
+        s.t_h = 4;
+        s.t_h_n = 4;
+      end
+      configure(s, all_inputs());
+      env.xoff_latency_max = 0;
+      env.pfc_rx(5, 8'b0000_1000, 16'hFFFF);
+      env.wait_cycles(4);
+      for (int n = 0; n < 8; n++) begin
+        env.send(0, 3, 5, 128);
+        env.wait_cycles(20);
+      end
       env.wait_cycles(20);
+      env.pfc_rx(5, 8'b0000_1000, 0);
+      settle();
+      $display("latency: pfc_tx at most %0d cycles after the enq_rsp that crossed XOFF by %s (bound 6)",
+               env.xoff_latency_max, term == 0 ? "the priority's level" : term == 1 ? "T_H_N" : "T_H");
+      if (env.xoff_latency_max == 0) bm_error("latency: no XOFF was measured");
     end
-    env.wait_cycles(20);
-    env.pfc_rx(5, 8'b0000_1000, 0);
-    settle();
-    $display("latency: pfc_tx at most %0d cycles after the enq_rsp that crossed XOFF (bound 6)",
-             env.xoff_latency_max);
-    if (env.xoff_latency_max == 0) bm_error("latency: no XOFF was measured");
     env.final_check();
   endtask
 

@@ -60,9 +60,9 @@ class cs_bm_test_review_b2 extends cs_bm_test;
     env.source[0].react_delay = 30;
     env.pfc_rx(2, 8'b0000_1000, 16'hFFFF);
     env.wait_cycles(4);
-    for (int n = 0; n < 60; n++) begin
-      env.send(0, 1, 1, random_length(64, cfg.max_len / 2));
-      env.send(0, 3, 2, random_length(64, cfg.max_len / 2));
+    for (int n = 0; n < 200; n++) begin
+      env.send(0, 1, 1, random_length(64, 384));
+      env.send(0, 3, 2, random_length(64, 384));
     end
     // Priority 1 drains; priority 3 stays in XOFF while its headroom holds cells
     env.watchdog_limit = 0;
@@ -101,6 +101,7 @@ class cs_bm_test_review_b3 extends cs_bm_test;
     env.command(BCMD_CONFIG_APPLY, status);
     if (status[7:0] != BST_CREDITS) bm_error($sformatf("review_b3: status %0d, expected BST_CREDITS", status[7:0]));
     s.credits[8+2] = max_cells;
+    fit_thresholds(s, cfg.num_input - 1);
     configure(s, 8'h03);
     for (int n = 0; n < 6; n++) env.send(1, n % cfg.num_prio, n % cfg.num_port, cfg.max_len);
     for (int n = 0; n < 4; n++) env.send(0, 0, 1, cfg.max_len);
