@@ -20,6 +20,8 @@ class cs_bm_model;
   cs_bm_in_state_e state[NUM_INPUT_MAX];
   cs_bm_packet current[NUM_INPUT_MAX];
   longint unsigned packet_serial;
+  // Discarding up to the next sop after a soft reset, which returns no credit
+  bit reset_skip[NUM_INPUT_MAX];
 
   // Queues
   cs_bm_packet queue[NUM_QUEUE_MAX][$];
@@ -57,6 +59,8 @@ class cs_bm_model;
   longint unsigned dbe_pkt;
   longint unsigned dbe_free;
   longint unsigned lost_cells;
+  // Cells of frozen queues, which stay stored until a soft reset
+  longint unsigned frozen_cells;
   cs_bm_log_entry_t log[$];
   longint unsigned log_dropped;
   logic [2:0] irq_status;
@@ -108,6 +112,7 @@ class cs_bm_model;
   // SOFT_RESET keeps both sets, the enables, the pauses and the port credits
   function void soft_reset();
     clear_state(IN_SKIP);
+    for (int i = 0; i < NUM_INPUT_MAX; i++) reset_skip[i] = 1;
   endfunction
 
   function void clear_state(cs_bm_in_state_e input_state);
@@ -115,6 +120,7 @@ class cs_bm_model;
     acct.eval_all(active);
     for (int i = 0; i < NUM_INPUT_MAX; i++) begin
       state[i] = input_state;
+      reset_skip[i] = 0;
       current[i] = null;
       headroom_ovf[i] = 0;
       credit_viol[i] = 0;
@@ -145,6 +151,7 @@ class cs_bm_model;
     dbe_pkt = 0;
     dbe_free = 0;
     lost_cells = 0;
+    frozen_cells = 0;
     log.delete();
     log_dropped = 0;
   endfunction
@@ -344,7 +351,9 @@ class cs_bm_model;
 
     // Between packets, or discarding up to the next sop
     if (!c.sop) begin
-      if (state[i] == IN_SKIP) discard_credit(i, c.prio);
+      if (state[i] == IN_SKIP) begin
+        if (!reset_skip[i]) discard_credit(i, c.prio);
+      end
       else if (!enable[i]) disabled_drops[i]++;
       else begin
         count_malformed(i, MAL_NO_SOP, c.prio, 0);
@@ -353,6 +362,7 @@ class cs_bm_model;
       return 1;
     end
     state[i] = IN_BETWEEN;
+    reset_skip[i] = 0;
     if (!enable[i]) begin
       disabled_drops[i]++;
       return 1;
@@ -551,6 +561,7 @@ class cs_bm_model;
     int unsigned lost = rest;
     for (int k = first; k < queue[q].size(); k++) lost += queue[q][k].addrs.size();
     lost_cells += lost;
+    frozen_cells += lost;
     frozen[q] = 1;
     irq_status[2] = 1;
     if (code == BERR_LINK_DBE) dbe_link++;

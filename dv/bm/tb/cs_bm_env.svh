@@ -59,6 +59,8 @@ class cs_bm_env;
   longint unsigned xoff_latency_max;
   int unsigned expect_set[NUM_INPUT_MAX][$];
   cs_bm_env peer;
+  // Inputs whose link partner is a port of the peer, and that port
+  bit peer_linked[NUM_INPUT_MAX];
   int unsigned peer_link[NUM_INPUT_MAX];
   int unsigned pfc_link_delay;
 
@@ -69,6 +71,7 @@ class cs_bm_env;
   bit soft_pending;
   longint unsigned soft_fall;
   longint unsigned soft_rise;
+  longint unsigned first_enq_after_rise;
   bit init_seen;
   longint unsigned init_low_since;
 
@@ -101,6 +104,7 @@ class cs_bm_env;
     watchdog_limit = 20_000;
     peer = null;
     pfc_link_delay = 0;
+    for (int i = 0; i < NUM_INPUT_MAX; i++) peer_linked[i] = 0;
     packet_serial = 0;
     exact_enq_latency = 0;
     measure_sop = 0;
@@ -232,6 +236,7 @@ class cs_bm_env;
         init_seen = 1;
         if (soft_fall != 0) begin
           soft_rise = cycle;
+          first_enq_after_rise = 0;
           if (cycle - soft_fall < cfg.free_delay || cycle - soft_fall > 64)
             bm_error($sformatf("%s: init_done low for %0d cycles after SOFT_RESET, must be %0d to 64",
                                name, cycle - soft_fall, cfg.free_delay));
@@ -290,6 +295,7 @@ class cs_bm_env;
                          cycle - rec.cycle));
     check_round_robin(i);
     enq_count++;
+    if (soft_rise != 0 && first_enq_after_rise == 0) first_enq_after_rise = cycle;
     if (first_enq == 0) first_enq = cycle;
     last_enq = cycle;
     last_progress = cycle;
@@ -418,7 +424,8 @@ class cs_bm_env;
         xoff_held[i] = vector != 0;
         refresh_reported[i] = 0;
         source[i].pfc_taken(frame, cycle);
-        if (peer != null) peer.pfc_from_link(peer_link[i], frame, cycle + pfc_link_delay);
+        if (peer != null && peer_linked[i])
+          peer.pfc_from_link(peer_link[i], frame, cycle + pfc_link_delay);
       end
     end
 
@@ -787,6 +794,26 @@ class cs_bm_env;
     return text;
   endfunction
 
+  // Occupancy, XOFF and queues of the model, for a stall report
+  function string state_text();
+    string text;
+    model.settle();
+    text = $sformatf("%s: pool %0d of %0d;", name, model.acct.pool, model.active.t_h);
+    for (int i = 0; i < cfg.num_input; i++)
+      if (model.acct.in_shared[i] != 0 || model.acct.xoff_vector(i) != 0 || !source[i].idle())
+        text = {text, $sformatf(" input %0d shared %0d XOFF 0x%02h backlog %0d credits %0d;", i,
+                                model.acct.in_shared[i], model.acct.xoff_vector(i),
+                                source[i].backlog(), source[i].channel_credits)};
+    for (int q = 0; q < NUM_QUEUE_MAX; q++)
+      if (model.queue[q].size() != 0)
+        text = {text, $sformatf(" queue %0d: %0d packets, %0d cells;", q, model.queue[q].size(),
+                                model.queue_cells[q])};
+    for (int p = 0; p < cfg.num_port; p++)
+      if (port[p].held != 0 || port_credits[p] == 0)
+        text = {text, $sformatf(" port %0d FIFO %0d credits %0d;", p, port[p].held, port_credits[p])};
+    return text;
+  endfunction
+
   task drain(longint unsigned limit = 200_000, int unsigned margin = 40);
     longint unsigned start = cycle;
     do begin
@@ -803,14 +830,10 @@ class cs_bm_env;
   // At rest: occupancy, queues, credits owed, the last PFC state, every
   // counter and the error log against the model
   task final_check(bit registers = 1);
-    int unsigned in_frozen = 0;
     model.settle();
-    for (int q = 0; q < NUM_QUEUE_MAX; q++)
-      if (model.frozen[q])
-        for (int k = 0; k < model.queue[q].size(); k++) in_frozen += model.queue[q][k].addrs.size();
-    if (cellmem.stored() != in_frozen)
+    if (cellmem.stored() != model.frozen_cells)
       bm_error($sformatf("%s: %0d cells still stored at rest, the model has %0d in frozen queues",
-                         name, cellmem.stored(), in_frozen));
+                         name, cellmem.stored(), model.frozen_cells));
     for (int k = 0; k < NUM_QUEUE_MAX; k++)
       if (model.owed[k] != 0)
         bm_error($sformatf("%s: %0d credits of input %0d priority %0d never returned", name,

@@ -8,6 +8,8 @@ class cs_bm_port;
   int unsigned depth;
   int unsigned held;
   int unsigned to_grant;
+  // Credits the block holds beyond a depth that was lowered
+  int unsigned debt;
   int unsigned drain_per_1000;
   int unsigned accumulated;
   bit hold;
@@ -29,6 +31,7 @@ class cs_bm_port;
   function void reset();
     held = 0;
     to_grant = depth;
+    debt = 0;
     accumulated = 0;
     credits_given = 0;
     cells_received = 0;
@@ -36,9 +39,16 @@ class cs_bm_port;
     drained.delete();
   endfunction
 
+  // A lower depth takes back credits not yet granted, and keeps back the
+  // rest from the cells that drain
   function void set_depth(int unsigned value);
     if (value > 255) value = 255;
     if (value > depth) to_grant += value - depth;
+    else if (depth - value <= to_grant) to_grant -= depth - value;
+    else begin
+      debt += depth - value - to_grant;
+      to_grant = 0;
+    end
     depth = value;
   endfunction
 
@@ -46,7 +56,7 @@ class cs_bm_port;
     held++;
     cells_received++;
     fifo.push_back(d);
-    if (held > depth)
+    if (held > depth + debt)
       bm_error($sformatf("port %0d: %0d cells in a transmit FIFO of %0d", index, held, depth));
   endfunction
 
@@ -57,7 +67,8 @@ class cs_bm_port;
       if (accumulated >= 1000) begin
         accumulated -= 1000;
         held--;
-        to_grant++;
+        if (debt > 0) debt--;
+        else to_grant++;
         if (keep_drained) drained.push_back(fifo[0]);
         void'(fifo.pop_front());
       end

@@ -224,8 +224,8 @@ class cs_bm_source;
 
     // Launch
     if (rate_x4 > 0 && budget_x4 < 4 * 2 * (CELL_BYTES + 20)) budget_x4 += rate_x4;
-    if (!hold && !freeze && current == null && on_wire.size() <= out_delay + 1) pick(t_ns, cycle);
-    if (current != null && !freeze && on_wire.size() <= out_delay + 1) begin
+    if (!hold && current == null && on_wire.size() <= out_delay + 1) pick(t_ns, cycle);
+    if (current != null && on_wire.size() <= out_delay + 1) begin
       int unsigned cost = 4 * (cell_bytes(current, cell_index) + (cell_index == 0 ? 20 : 0));
       if (rate_x4 == 0 || budget_x4 >= cost) begin
         cs_bm_cell_rec_t rec;

@@ -196,11 +196,15 @@ class cs_bm_test_err_log_full extends cs_bm_test;
     env.set_enable(all_inputs());
     env.write_ok(REG_IRQ_ENABLE, 32'h2);
     for (int n = 0; n < cfg.log_depth + 3; n++) env.send(n % 2, 0, 1, 0);
+    // Out of range on one cell each
     settle();
     if (env.vif.irq !== 1'b1) bm_error("err_log_full: irq_o low with the log overflowed");
     env.final_check();
     env.check_register(REG_LOG_DROPPED);
-    for (int n = 0; n < 2; n++) env.send(0, 0, 1, cfg.max_len + 1);
+    for (int n = 0; n < 2; n++) begin
+      cs_bm_send item = env.packet(0, 0, 1, cfg.max_len + 1);
+      item.cells = 1;
+    end
     settle();
     env.final_check();
   endtask

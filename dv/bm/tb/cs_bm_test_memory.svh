@@ -155,6 +155,7 @@ class cs_bm_test_err_dbe_free extends cs_bm_test_memory;
     if (free == null) return;
     env.set_enable(all_inputs());
     use_every_address();
+    $display("err_dbe_free: free FIFO read armed in cycle %0d", env.cycle);
     free.arm(0, 1, 128'h3 << 5);
     for (int i = 0; i < cfg.num_input; i++) env.send(i, 0, i % cfg.num_port, 3000);
     settle();

@@ -64,17 +64,59 @@ class cs_bm_test_throughput extends cs_bm_test;
 endclass
 
 // The restated target of the review: two ports busy, each returning a credit
-// for every cell at once, carry one cell per cycle between them
-class cs_bm_test_review_b7 extends cs_bm_test_throughput;
-
-  function new();
-    ports = 8'b0000_0101;
-    target_cells = 20_000;
-  endfunction
+// for every cell at once, carry one cell per cycle between them. Both ports
+// are paused until their queues hold a backlog, so neither runs dry while
+// the rate is measured.
+class cs_bm_test_review_b7 extends cs_bm_test;
 
   virtual function string name();
     return "review_b7";
   endfunction
+
+  virtual function longint unsigned budget();
+    return 200_000;
+  endfunction
+
+  function int unsigned queued(int unsigned port);
+    int unsigned cells = 0;
+    for (int p = 0; p < cfg.num_prio; p++) cells += env.model.queue_cells[8*port+p];
+    return cells;
+  endfunction
+
+  virtual task body();
+    longint unsigned first;
+    longint unsigned sent_at_first;
+    int unsigned window = 10_000;
+    real rate;
+    env.set_enable(all_inputs());
+    env.pfc_rx(0, 8'hFF, 16'hFFFF);
+    env.pfc_rx(2, 8'hFF, 16'hFFFF);
+    env.wait_cycles(4);
+    for (int n = 0; n < 1000; n++)
+      env.send($urandom_range(cfg.num_input - 1), $urandom_range(cfg.num_prio - 1),
+               $urandom_range(1) ? 0 : 2, random_length(64, cfg.max_len));
+    env.watchdog_limit = 0;
+    while (queued(0) < 2000 || queued(2) < 2000) @(env.sampled);
+    env.pfc_rx(0, 8'hFF, 0);
+    env.pfc_rx(2, 8'hFF, 0);
+    env.wait_cycles(20);
+    first = env.cycle;
+    sent_at_first = env.deq_count;
+    while (env.deq_count < sent_at_first + window) begin
+      @(env.sampled);
+      if (queued(0) == 0 || queued(2) == 0) begin
+        bm_error("review_b7: a port ran out of cells while the rate was measured");
+        break;
+      end
+    end
+    rate = real'(env.deq_count - sent_at_first) / real'(env.cycle - first);
+    $display("review_b7: %0d cells to two ports at %.3f cells per cycle", window, rate);
+    if (rate < 0.99) bm_error($sformatf("review_b7: %.3f cells out per cycle, the target is 1", rate));
+    for (int i = 0; i < cfg.num_input; i++) env.source[i].packets.delete();
+    env.watchdog_limit = 20_000;
+    settle();
+    env.final_check();
+  endtask
 
 endclass
 

@@ -61,9 +61,9 @@ class cs_bm_test_random_mix extends cs_bm_test_traffic;
     int unsigned length = $urandom_range(2) == 0 ? random_length(64, 300)
                                                  : random_length(64, cfg.max_len);
     item = env.packet(i, $urandom_range(cfg.num_prio - 1), $urandom_range(cfg.num_port - 1), length);
-    if (kind < 2 && item.cells > 1) item.cells = $urandom_range(item.cells - 1, 1);
+    if (kind < 2 && item.cells > 2) item.cells = $urandom_range(item.cells - 1, 2);
     else if (kind < 4) item.cells = item.cells + $urandom_range(3, 1);
-    else if (kind < 6 && item.cells > 1) begin
+    else if (kind >= 4 && kind < 6 && item.cells > 1) begin
       item.cells = $urandom_range(item.cells - 1, 1);
       item.eop_last = 0;
     end else if (kind < 7) begin
@@ -164,6 +164,7 @@ class cs_bm_test_deadlock extends cs_bm_test;
     // The link partner of input 1 is the other block's port 1, which the
     // pause stops; packets already on the wire still arrive
     block.source[LINK].react_delay = 1_000_000_000;
+    block.peer_linked[LINK] = 1;
     block.peer_link[LINK] = LINK;
     block.pfc_link_delay = 20;
     // 100 Gb/s links, and a local sink that keeps up
@@ -226,10 +227,18 @@ class cs_bm_test_deadlock extends cs_bm_test;
   virtual task conclude();
     if (env.watchdog_fired || peer.watchdog_fired) begin
       bm_error("deadlock_partition: the blocks stopped with partitioning on");
+      $display("%s", env.state_text());
+      $display("%s", peer.state_text());
       return;
     end
-    $display("deadlock_partition: cells delivered to the local sinks in each 10,000 cycles: %p and %p",
-             delivered[0], delivered[1]);
+    foreach (delivered[b]) begin
+      string text = "";
+      foreach (delivered[b][w]) text = {text, $sformatf(" %0d", delivered[b][w])};
+      $display("deadlock_partition: cells delivered to the local sink of block %0d in each 10,000 cycles:%s",
+               b, text);
+    end
+    $display("deadlock_partition: lossless packets dropped %0d and %0d", env.model.lossless_drops,
+             peer.model.lossless_drops);
     foreach (delivered[b, w])
       if (delivered[b][w] == 0)
         bm_error($sformatf("deadlock_partition: block %0d delivered nothing in window %0d", b, w));
@@ -277,8 +286,8 @@ class cs_bm_test_deadlock_watchdog extends cs_bm_test_deadlock;
       bm_error($sformatf("deadlock_watchdog: no deadlock in %0d cycles with T_H_N at T_H", run_cycles));
       return;
     end
-    env.model.settle();
-    peer.model.settle();
+    $display("%s", env.state_text());
+    $display("%s", peer.state_text());
     $display("deadlock_watchdog: the watchdog reported the stop as expected; pools %0d and %0d of %0d, link input XOFF 0x%02h and 0x%02h, link queues %0d and %0d packets",
              env.model.acct.pool, peer.model.acct.pool, env.model.active.t_h,
              env.model.acct.xoff_vector(LINK), peer.model.acct.xoff_vector(LINK),
