@@ -2,7 +2,7 @@
 // backpressure on every request channel and register reads in between
 class cs_bm_test_random_mix extends cs_bm_test_traffic;
 
-  int unsigned packets_per_input = 60;
+  int unsigned packets_per_input = 200;
 
   virtual function string name();
     return "random_mix";
@@ -62,9 +62,9 @@ class cs_bm_test_random_mix extends cs_bm_test_traffic;
                                                  : random_length(64, cfg.max_len);
     item = env.packet(i, $urandom_range(cfg.num_prio - 1), $urandom_range(cfg.num_port - 1), length);
     if (kind < 2 && item.cells > 2) item.cells = $urandom_range(item.cells - 1, 2);
-    else if (kind < 4) item.cells = item.cells + $urandom_range(3, 1);
-    else if (kind >= 4 && kind < 6 && item.cells > 1) begin
-      item.cells = $urandom_range(item.cells - 1, 1);
+    else if (kind >= 2 && kind < 4 && item.cells > 1) item.cells = item.cells + $urandom_range(3, 1);
+    else if (kind >= 4 && kind < 6 && item.cells > 2) begin
+      item.cells = $urandom_range(item.cells - 1, 2);
       item.eop_last = 0;
     end else if (kind < 7) begin
       item.length = $urandom_range(1) ? $urandom_range(MIN_LEN - 1) : cfg.max_len + $urandom_range(100, 1);
@@ -93,6 +93,8 @@ class cs_bm_test_random_mix extends cs_bm_test_traffic;
     end
     for (int n = 0; n < packets_per_input; n++)
       for (int i = 0; i < cfg.num_input; i++) random_packet(i);
+    // A good packet last, so no input ends inside a packet
+    for (int i = 0; i < cfg.num_input; i++) env.send(i, 0, 0, 64);
 
     // Pauses and register reads while the traffic runs
     while (!env.sources_idle()) begin

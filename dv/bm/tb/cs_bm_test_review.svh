@@ -25,10 +25,13 @@ class cs_bm_test_review_b1 extends cs_bm_test;
       item.cells = 5;
       item.eop_last = 0;
       env.send(i, prio, port, 700);
-      // Zero length, then a sop and eop on one cell of a longer packet
+      // Zero length, then a sop and eop on one cell of a longer packet, and
+      // a one-cell packet run long from its sop
       env.send(i, prio, port, 0);
       item = env.packet(i, prio, port, 600);
       item.cells = 1;
+      item = env.packet(i, prio, port, 100);
+      item.cells = 3;
       // A good packet behind them all
       env.send(i, prio, port, 500);
     end
