@@ -295,7 +295,7 @@ class cs_bm_model;
       DROP_LOSSY: lossy_drops++;
       DROP_HEADROOM: begin
         lossless_drops++;
-        $display("model: lossless drop of input %0d priority %0d: XOFF %0d, headroom %0d of %0d, shared %0d, input shared %0d of %0d, pool %0d of %0d",
+        if (lossless_drops <= 10) $display("model: lossless drop of input %0d priority %0d: XOFF %0d, headroom %0d of %0d, shared %0d, input shared %0d of %0d, pool %0d of %0d",
                  i, p, acct.xoff[k], acct.hdr[k], active.headroom[k], acct.shr[k],
                  acct.in_shared[i], active.t_h_n, acct.pool, active.t_h);
         headroom_ovf[i]++;

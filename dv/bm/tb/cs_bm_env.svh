@@ -57,6 +57,7 @@ class cs_bm_env;
   bit xoff_held[NUM_INPUT_MAX];
   bit refresh_reported[NUM_INPUT_MAX];
   longint unsigned xoff_latency_max;
+  longint unsigned refreshes;
   int unsigned expect_set[NUM_INPUT_MAX][$];
   cs_bm_env peer;
   // Inputs whose link partner is a port of the peer, and that port
@@ -130,6 +131,7 @@ class cs_bm_env;
     first_deq = 0;
     last_deq_any = 0;
     xoff_latency_max = 0;
+    refreshes = 0;
     sop_latency_max = 0;
     eop_presented.delete();
     for (int i = 0; i < NUM_INPUT_MAX; i++) begin
@@ -417,6 +419,7 @@ class cs_bm_env;
         if (!xoff_seen(i, vector, 24))
           bm_error($sformatf("%s: pfc_tx of input %0d taken with XOFF 0x%02h, the model had 0x%02h",
                              name, i, vector, xoff_history[i][$].vector));
+        if (pfc_taken_count[i] > 0 && vector != 0 && vector == pfc_taken_vector[i]) refreshes++;
         pfc_taken_count[i]++;
         pfc_taken_cycle[i] = cycle;
         pfc_taken_t_ns[i] = t_ns;

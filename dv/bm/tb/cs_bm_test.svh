@@ -33,9 +33,13 @@ class cs_bm_test;
 
   // Figures of the run
   virtual function void report();
-    $display("%s: %0d cells taken, %0d sent, %0d lossy and %0d lossless packets dropped, admission window: %0d decided by the drop flag, %0d guessed",
+    $display("%s: %0d cells taken, %0d sent, %0d lossy and %0d lossless packets dropped, %0d PFC requests repeated as refresh, admission window: %0d decided by the drop flag, %0d guessed",
              env.name, env.enq_count, env.deq_count, env.model.lossy_drops,
-             env.model.lossless_drops, env.model.window_ambiguous, env.model.window_guessed);
+             env.model.lossless_drops, env.refreshes, env.model.window_ambiguous,
+             env.model.window_guessed);
+    if (peer != null)
+      $display("%s: %0d cells taken, %0d sent, %0d PFC requests repeated as refresh", peer.name,
+               peer.enq_count, peer.deq_count, peer.refreshes);
   endfunction
 
   // A set that keeps the reset values but for the changes a test makes

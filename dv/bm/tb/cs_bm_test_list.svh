@@ -21,6 +21,7 @@ function automatic cs_bm_test cs_bm_test_create(string name);
     `CS_BM_TEST(review_b6)
     `CS_BM_TEST(review_b7)
     `CS_BM_TEST(headroom_without_xoff)
+    `CS_BM_TEST(pfc_refresh)
     `CS_BM_TEST(err_lossy)
     `CS_BM_TEST(err_headroom)
     `CS_BM_TEST(err_credit)

@@ -351,3 +351,39 @@ class cs_bm_test_headroom_without_xoff extends cs_bm_test;
   endtask
 
 endclass
+
+// PFC refresh: an XOFF held far longer than the pause it sends. The partner
+// resumes when a pause runs out, so each refresh must come before that, or
+// the headroom overflows.
+class cs_bm_test_pfc_refresh extends cs_bm_test;
+
+  virtual function string name();
+    return "pfc_refresh";
+  endfunction
+
+  virtual task body();
+    int unsigned hold_cycles = 20_000;
+    cs_bm_set s = pfc_set(8'b0000_0100, 2 * cells_for(cfg.max_len) + 16, 0, 8'h01);
+    s.xoff[2] = 8;
+    s.xon[2] = 0;
+    s.pause_quanta = 100;
+    s.refresh_ns = 400;
+    configure(s, all_inputs());
+    env.source[0].quantum_ns = 6;
+    env.pfc_rx(3, 8'b0000_0100, 16'hFFFF);
+    env.wait_cycles(4);
+    for (int n = 0; n < 200; n++) env.send(0, 2, 3, 256);
+    env.watchdog_limit = 0;
+    env.wait_cycles(hold_cycles);
+    $display("pfc_refresh: %0d requests repeated in %0d ns with a refresh interval of %0d ns",
+             env.refreshes, hold_cycles * 5 / 2, s.refresh_ns);
+    if (env.refreshes < hold_cycles * 5 / 2 / s.refresh_ns - 2)
+      bm_error("pfc_refresh: too few refreshes");
+    if (env.model.lossless_drops != 0) bm_error("pfc_refresh: lossless packets were dropped");
+    env.pfc_rx(3, 8'b0000_0100, 0);
+    env.watchdog_limit = 20_000;
+    settle();
+    env.final_check();
+  endtask
+
+endclass
