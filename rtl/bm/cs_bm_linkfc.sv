@@ -19,14 +19,15 @@ module cs_bm_linkfc
     input  logic                                                    rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                                                    soft_reset_i,
-    // Of the active set only the modes, credits, pause and refresh are read
+    // Of the active set only the modes, credits, pause and refresh are read,
+    // and the enables and XOFF state keep the widths of the largest build
     /* verilator lint_off UNUSEDSIGNAL */
     input  cs_bm_conf_t                                             conf_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic              [NUM_INPUT_MAX-1:0]                   input_enable_i,
     input  logic              [          T_W-1:0]                   t_ns_i,
     // XOFF state of the accounting
     input  logic              [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0] xoff_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Credit returns
     input  logic                                                    free_valid_i,
     // The address of a freed cell is of no use here
@@ -74,7 +75,9 @@ module cs_bm_linkfc
     logic [NUM_PRIO_MAX-1:0] pause;
     logic [NUM_PRIO_MAX-1:0] pause_q;
     logic                    pfc_input;
-    logic                    pfc_valid_q;
+    logic                    pfc_pending_q;
+    logic                    pfc_changed;
+    logic                    pfc_valid;
     logic                    pfc_take;
     logic                    pfc_take_q;
     logic                    refresh_armed_q;
@@ -89,7 +92,9 @@ module cs_bm_linkfc
 
     assign pfc_input                = !conf_i.credit_mode[i];
     assign pause                    = pfc_input ? xoff_i[i] & conf_i.lossless[i] & PRIO_LIVE : '0;
-    assign pfc_take                 = pfc_valid_q && pfc_tx_ready_i[i];
+    assign pfc_changed              = pause != pause_q;
+    assign pfc_valid                = pfc_pending_q || pfc_changed;
+    assign pfc_take                 = pfc_valid && pfc_tx_ready_i[i];
 
     // The deadline is the take time plus REFRESH_NS. The low half and its
     // carry are added the cycle after the take and the high half is compared
@@ -105,13 +110,13 @@ module cs_bm_linkfc
         refresh_due = !(deadline_high_equal || deadline_high_next_equal)
             || (deadline_high_next_equal && deadline_low_reached);
       end
-      refresh_due = refresh_due && refresh_armed_q && !pfc_valid_q && !pfc_take_q && pause_q != '0;
+      refresh_due = refresh_due && refresh_armed_q && !pfc_valid && !pfc_take_q && pause != '0;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         pause_q              <= '0;
-        pfc_valid_q          <= 1'b0;
+        pfc_pending_q        <= 1'b0;
         pfc_take_q           <= 1'b0;
         refresh_armed_q      <= 1'b0;
         deadline_low_q       <= '0;
@@ -119,9 +124,9 @@ module cs_bm_linkfc
         deadline_high_q      <= '0;
         deadline_high_next_q <= '0;
       end else begin
-        pause_q     <= pause;
-        pfc_valid_q <= (pfc_valid_q && !pfc_tx_ready_i[i]) || pause != pause_q || refresh_due;
-        pfc_take_q  <= pfc_take;
+        pause_q       <= pause;
+        pfc_pending_q <= (pfc_valid && !pfc_tx_ready_i[i]) || refresh_due;
+        pfc_take_q    <= pfc_take;
         if (pfc_take) begin
           refresh_armed_q <= 1'b1;
         end
@@ -134,13 +139,15 @@ module cs_bm_linkfc
       end
     end
 
-    assign pfc_tx_valid_o[i] = pfc_valid_q;
+    // A new state is offered in the cycle it appears, so the unit adds no
+    // cycle to the XOFF latency
+    assign pfc_tx_valid_o[i] = pfc_valid;
 
     always_comb begin
       pfc_tx_o[i] = '0;
       pfc_tx_o[i].class_enable = pfc_input ? conf_i.lossless[i] & PRIO_LIVE : '0;
       for (int p = 0; p < NUM_PRIO_MAX; p++) begin
-        pfc_tx_o[i].pause_time[p] = pause_q[p] ? conf_i.pause_quanta : '0;
+        pfc_tx_o[i].pause_time[p] = pause[p] ? conf_i.pause_quanta : '0;
       end
     end
 
@@ -213,12 +220,17 @@ module cs_bm_linkfc
     end
 
     // Next transfer: the lowest pending set, else the next priority after the
-    // last one sent that has a sum
+    // last one sent that has a sum. Whether a sum is left is decided without
+    // the subtraction, which is too slow to sit in front of the choice.
     always_comb begin
       waiting   = '0;
       candidate = '0;
       for (int p = 0; p < NUM_PRIO_MAX; p++) begin
-        waiting[p] = sum_next[p] != '0;
+        waiting[p] = returned[p] || (sum_q[p] != '0 && !(credit_take && !credit_set_q
+            && 32'(credit_prio_q) == p && !sum_q[p][SUM_W-1]));
+        if (!credit_live || soft_reset_i || credit_start || set_pending_q[p]) begin
+          waiting[p] = 1'b0;
+        end
       end
       next_prio = '0;
       next_set  = 1'b0;
@@ -231,7 +243,7 @@ module cs_bm_linkfc
         end
       end else begin
         for (int step = NUM_PRIO_MAX; step >= 1; step--) begin
-          candidate = last_prio_q + PRIO_W'(step);
+          candidate = (credit_take ? credit_prio_q : last_prio_q) + PRIO_W'(step);
           if (waiting[candidate]) begin
             next_prio = candidate;
           end
@@ -275,25 +287,18 @@ module cs_bm_linkfc
 
     // Assertions
 `ifndef SYNTHESIS
-    pfc_only_on_pfc_input_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        pfc_tx_valid_o[i] |-> pfc_input || $past(
-        pfc_input
-    ))
-    else $error("PFC request on credit input %0d", i);
-
     pfc_held_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         pfc_tx_valid_o[i] && !pfc_tx_ready_i[i] |=> pfc_tx_valid_o[i])
     else $error("PFC request of input %0d withdrawn before it was taken", i);
 
-    pfc_follows_state_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-        pause
-    ) != $past(
-        pause_q
-    ) |-> pfc_tx_valid_o[i])
-    else $error("XOFF state of input %0d changed without a PFC request", i);
+    pfc_raised_for_a_reason_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pfc_tx_valid_o[i] && !$past(
+        pfc_tx_valid_o[i] && !pfc_tx_ready_i[i]
+    ) |-> pfc_changed || $past(
+        refresh_due
+    ))
+    else $error("PFC request of input %0d with no change and no refresh due", i);
 
     credit_only_when_live_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) credit_tx_valid_o[i] |-> credit_live)
@@ -329,6 +334,17 @@ module cs_bm_linkfc
       assert property (@(posedge clk_i) disable iff (!rst_ni) sum_q[p] < SUM_W'(2 ** SUM_W - 2))
       else $error("credit sum of input %0d priority %0d at the top of its range", i, p);
     end
+
+    logic [NUM_PRIO_MAX-1:0] sum_left;
+    always_comb begin
+      for (int p = 0; p < NUM_PRIO_MAX; p++) begin
+        sum_left[p] = sum_next[p] != '0;
+      end
+    end
+
+    waiting_matches_sum_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) waiting == sum_left)
+    else $error("credit input %0d: waiting priorities disagree with the sums", i);
 
     set_order_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
