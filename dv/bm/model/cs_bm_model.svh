@@ -20,8 +20,7 @@ class cs_bm_model;
   cs_bm_in_state_e state[NUM_INPUT_MAX];
   cs_bm_packet current[NUM_INPUT_MAX];
   longint unsigned packet_serial;
-  // Discarding up to the next sop after a soft reset, which returns no credit
-  bit reset_skip[NUM_INPUT_MAX];
+
 
   // Queues
   cs_bm_packet queue[NUM_QUEUE_MAX][$];
@@ -112,7 +111,6 @@ class cs_bm_model;
   // SOFT_RESET keeps both sets, the enables, the pauses and the port credits
   function void soft_reset();
     clear_state(IN_SKIP);
-    for (int i = 0; i < NUM_INPUT_MAX; i++) reset_skip[i] = 1;
   endfunction
 
   function void clear_state(cs_bm_in_state_e input_state);
@@ -120,7 +118,6 @@ class cs_bm_model;
     acct.eval_all(active);
     for (int i = 0; i < NUM_INPUT_MAX; i++) begin
       state[i] = input_state;
-      reset_skip[i] = 0;
       current[i] = null;
       headroom_ovf[i] = 0;
       credit_viol[i] = 0;
@@ -322,7 +319,7 @@ class cs_bm_model;
     if (state[i] == IN_STORED) begin
       packet = current[i];
       if (c.sop) begin
-        count_malformed(i, MAL_SOP_INSIDE, packet.prio, 0);
+        count_malformed(i, MAL_SOP_INSIDE, c.prio, 1);
         discard_credit(i, c.prio);
         append(i, 1, cycle);
         state[i] = IN_SKIP;
@@ -330,11 +327,11 @@ class cs_bm_model;
       end
       store(packet, addr);
       if (c.eop) begin
-        if (packet.addrs.size() < packet.cells) count_malformed(i, MAL_CUT, packet.prio, 1);
+        if (packet.addrs.size() < packet.cells) count_malformed(i, MAL_CUT, c.prio, 1);
         append(i, packet.addrs.size() < packet.cells, cycle);
         state[i] = IN_BETWEEN;
       end else if (packet.addrs.size() == packet.cells) begin
-        count_malformed(i, MAL_LONG, packet.prio, 1);
+        count_malformed(i, MAL_LONG, c.prio, 1);
         append(i, 1, cycle);
         state[i] = IN_SKIP;
       end
@@ -342,7 +339,7 @@ class cs_bm_model;
     end
     if (state[i] == IN_DROPPED) begin
       if (c.sop) begin
-        count_malformed(i, MAL_SOP_INSIDE, c.prio, 0);
+        count_malformed(i, MAL_SOP_INSIDE, c.prio, 1);
         discard_credit(i, c.prio);
         state[i] = IN_SKIP;
       end else if (c.eop) state[i] = IN_BETWEEN;
@@ -351,18 +348,15 @@ class cs_bm_model;
 
     // Between packets, or discarding up to the next sop
     if (!c.sop) begin
-      if (state[i] == IN_SKIP) begin
-        if (!reset_skip[i]) discard_credit(i, c.prio);
-      end
+      if (state[i] == IN_SKIP) discard_credit(i, c.prio);
       else if (!enable[i]) disabled_drops[i]++;
       else begin
-        count_malformed(i, MAL_NO_SOP, c.prio, 0);
+        count_malformed(i, MAL_NO_SOP, c.prio, 1);
         discard_credit(i, c.prio);
       end
       return 1;
     end
     state[i] = IN_BETWEEN;
-    reset_skip[i] = 0;
     if (!enable[i]) begin
       disabled_drops[i]++;
       return 1;
@@ -370,11 +364,13 @@ class cs_bm_model;
     if (c.length < MIN_LEN || c.length > cfg.max_len) begin
       count_malformed(i, MAL_LENGTH, c.prio, 1);
       discard_credit(i, c.prio);
+      state[i] = IN_SKIP;
       return 1;
     end
     if (c.port >= cfg.num_port || c.prio >= cfg.num_prio) begin
-      count_malformed(i, MAL_INDEX, c.prio, 0);
+      count_malformed(i, MAL_INDEX, c.prio, 1);
       discard_credit(i, c.prio < cfg.num_prio ? c.prio : 0);
+      state[i] = IN_SKIP;
       return 1;
     end
     n = (c.length + CELL_BYTES - 1) / CELL_BYTES;
@@ -591,7 +587,7 @@ class cs_bm_model;
   function void free_fault();
     dbe_free++;
     lost_cells++;
-    log_error(BERR_FREE_DBE, MAL_NONE, 0, 0, 0);
+    log_error(BERR_FREE_DBE, MAL_NONE, 0, 0, 1);
   endfunction
 
   // -------------------------------------------------------------------------
@@ -698,13 +694,19 @@ class cs_bm_model;
       return '0;
     end
     e = log[0];
-    mask = e.code == BERR_FREE_DBE ? 32'h8F00_0000 : 32'h8F07_0000;
+    mask = 32'h8F07_0000;
     if (e.code == BERR_MALFORMED) mask |= 32'h0070_0000;
     if (e.prio_known) mask |= 32'h0000_7000;
-    if (e.count_known) begin
-      data = {2'b00, 14'(e.count), 16'd0};
-      data_mask = 32'h3FFF_0000;
-    end
+    // Input errors carry no data, a free-list error its slot, a frozen
+    // queue the cells lost
+    case (e.code)
+      BERR_HEADROOM, BERR_CREDIT, BERR_MALFORMED: data_mask = 32'hFFFF_FFFF;
+      BERR_FREE_DBE: data_mask = 32'hFFFF_E000;
+      default: begin
+        data = {2'b00, 14'(e.count), 16'd0};
+        data_mask = 32'h3FFF_0000;
+      end
+    endcase
     return {1'b1, 3'b000, 4'(e.code), 1'b0, 3'(e.kind), 1'b0, 3'(e.where), 1'b0, 3'(e.prio), 12'd0};
   endfunction
 

@@ -175,7 +175,7 @@ class cs_bm_acct;
       end
       return;
     end
-    on = shr[k] >= int'(s.xoff[k]) || in_shared[i] >= int'(s.t_h_n) || pool_high;
+    on = hdr[k] > 0 || shr[k] >= int'(s.xoff[k]) || in_shared[i] >= int'(s.t_h_n) || pool_high;
     off = hdr[k] == 0 && shr[k] <= int'(s.xon[k])
         && in_shared[i] <= int'(s.t_h_n) - int'(s.hyst_input) && pool_low;
     if (!xoff[k] && on) begin

@@ -905,7 +905,8 @@ class cs_bm_env;
         $display("%s: log entry %0d: LOG_INFO 0x%08h, the model has 0x%08h", name, e, seen, expected);
       end
       read_check(REG_LOG_INFO, expected, mask, $sformatf("LOG_INFO of entry %0d", e));
-      if (data_mask != 0) read_check(REG_LOG_DATA, data, data_mask, $sformatf("LOG_DATA of entry %0d", e));
+      if (data_mask != 0 && e < entries)
+        read_check(REG_LOG_DATA, data, data_mask, $sformatf("LOG_DATA of entry %0d", e));
       if (e < entries) write_ok(REG_LOG_POP, 32'h1);
     end
   endtask

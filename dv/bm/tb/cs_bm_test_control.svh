@@ -57,8 +57,9 @@ class cs_bm_test_reset_traffic extends cs_bm_test_traffic;
       while (env.in_reset) @(posedge env.vif.clk);
       rise = env.cycle;
       while (!read.done) @(env.sampled);
-      $display("reset_traffic: a read presented in the first cycle after reset was taken in cycle %0d",
-               read.taken_cycle);
+      if (read.taken_cycle != 1)
+        bm_error($sformatf("reset_traffic: a read presented in the first cycle after reset was taken in cycle %0d",
+                           read.taken_cycle));
       if (read.data !== BM_ID || read.resp != RESP_OKAY)
         bm_error($sformatf("reset_traffic: ID read 0x%08h in the first cycle after reset", read.data));
       env.wait_init_done();
@@ -114,7 +115,7 @@ class cs_bm_test_soft_reset_traffic extends cs_bm_test_traffic;
         bm_error($sformatf("soft_reset_traffic: init_done rose in cycle %0d, the first enq_rsp came in cycle %0d",
                            env.soft_rise, env.first_enq_after_rise));
       while (!read.done) @(env.sampled);
-      if (read.taken_cycle > env.soft_rise + 2)
+      if (read.taken_cycle != env.soft_rise + 1)
         bm_error($sformatf("soft_reset_traffic: a read presented in the first cycle after init_done rose was taken %0d cycles after it",
                            read.taken_cycle - env.soft_rise));
       env.read_check(REG_CMD_STATUS, BST_OK, 32'h1FF, "CMD_STATUS after SOFT_RESET");

@@ -120,11 +120,18 @@ class cs_bm_test_err_malformed extends cs_bm_test;
     item = env.packet(1, 2, 3, 500);
     item.cells = 1;
     item.sop_first = 0;
-    // Lengths out of range, each on one cell
+    // Lengths out of range, each on one cell, and a length out of range on
+    // three cells; the input then discards up to the next sop, so the cell
+    // without sop behind them is not counted again
     foreach (bad_lengths[n]) begin
       item = env.packet(1, 2, 3, bad_lengths[n]);
       item.cells = 1;
     end
+    item = env.packet(1, 2, 3, 20);
+    item.cells = 3;
+    item = env.packet(1, 2, 3, 500);
+    item.cells = 1;
+    item.sop_first = 0;
     env.send(1, 2, 3, cfg.max_len);
     // Cut and long
     item = env.packet(1, 2, 3, 1000);

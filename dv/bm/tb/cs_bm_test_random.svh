@@ -235,7 +235,7 @@ class cs_bm_test_deadlock extends cs_bm_test;
     end
     foreach (delivered[b]) begin
       string text = "";
-      foreach (delivered[b][w]) text = {text, $sformatf(" %0d", delivered[b][w])};
+      for (int w = 0; w < delivered[b].size(); w++) text = {text, $sformatf(" %0d", delivered[b][w])};
       $display("deadlock_partition: cells delivered to the local sink of block %0d in each 10,000 cycles:%s",
                b, text);
     end
