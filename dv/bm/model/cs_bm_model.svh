@@ -21,6 +21,7 @@ class cs_bm_model;
   cs_bm_packet current[NUM_INPUT_MAX];
   longint unsigned packet_serial;
 
+
   // Queues
   cs_bm_packet queue[NUM_QUEUE_MAX][$];
   int unsigned queue_cells[NUM_QUEUE_MAX];
@@ -57,6 +58,8 @@ class cs_bm_model;
   longint unsigned dbe_pkt;
   longint unsigned dbe_free;
   longint unsigned lost_cells;
+  // Cells of frozen queues, which stay stored until a soft reset
+  longint unsigned frozen_cells;
   cs_bm_log_entry_t log[$];
   longint unsigned log_dropped;
   logic [2:0] irq_status;
@@ -145,6 +148,7 @@ class cs_bm_model;
     dbe_pkt = 0;
     dbe_free = 0;
     lost_cells = 0;
+    frozen_cells = 0;
     log.delete();
     log_dropped = 0;
   endfunction
@@ -240,7 +244,7 @@ class cs_bm_model;
   // among the outcomes that differ
   function bit admit(int unsigned i, int unsigned p, int unsigned n, bit seen_drop);
     cs_bm_acct trial[$];
-    cs_bm_decision_t decision[$];
+    cs_bm_admission_t decision[$];
     int unsigned fits[$];
     int unsigned chosen;
     bit differ;
@@ -277,7 +281,7 @@ class cs_bm_model;
     return record_decision(i, p, decision[chosen]);
   endfunction
 
-  function bit record_decision(int unsigned i, int unsigned p, cs_bm_decision_t d);
+  function bit record_decision(int unsigned i, int unsigned p, cs_bm_admission_t d);
     int unsigned k = 8 * i + p;
     if (acct.admitted(d)) begin
       admitted[k]++;
@@ -288,6 +292,9 @@ class cs_bm_model;
       DROP_LOSSY: lossy_drops++;
       DROP_HEADROOM: begin
         lossless_drops++;
+        if (lossless_drops <= 10) $display("model: lossless drop of input %0d priority %0d: XOFF %0d, headroom %0d of %0d, shared %0d, input shared %0d of %0d, pool %0d of %0d",
+                 i, p, acct.xoff[k], acct.hdr[k], active.headroom[k], acct.shr[k],
+                 acct.in_shared[i], active.t_h_n, acct.pool, active.t_h);
         headroom_ovf[i]++;
         log_error(BERR_HEADROOM, MAL_NONE, i, p, 1);
       end
@@ -312,7 +319,7 @@ class cs_bm_model;
     if (state[i] == IN_STORED) begin
       packet = current[i];
       if (c.sop) begin
-        count_malformed(i, MAL_SOP_INSIDE, packet.prio, 0);
+        count_malformed(i, MAL_SOP_INSIDE, c.prio, 1);
         discard_credit(i, c.prio);
         append(i, 1, cycle);
         state[i] = IN_SKIP;
@@ -320,11 +327,11 @@ class cs_bm_model;
       end
       store(packet, addr);
       if (c.eop) begin
-        if (packet.addrs.size() < packet.cells) count_malformed(i, MAL_CUT, packet.prio, 1);
+        if (packet.addrs.size() < packet.cells) count_malformed(i, MAL_CUT, c.prio, 1);
         append(i, packet.addrs.size() < packet.cells, cycle);
         state[i] = IN_BETWEEN;
       end else if (packet.addrs.size() == packet.cells) begin
-        count_malformed(i, MAL_LONG, packet.prio, 1);
+        count_malformed(i, MAL_LONG, c.prio, 1);
         append(i, 1, cycle);
         state[i] = IN_SKIP;
       end
@@ -332,7 +339,7 @@ class cs_bm_model;
     end
     if (state[i] == IN_DROPPED) begin
       if (c.sop) begin
-        count_malformed(i, MAL_SOP_INSIDE, c.prio, 0);
+        count_malformed(i, MAL_SOP_INSIDE, c.prio, 1);
         discard_credit(i, c.prio);
         state[i] = IN_SKIP;
       end else if (c.eop) state[i] = IN_BETWEEN;
@@ -344,7 +351,7 @@ class cs_bm_model;
       if (state[i] == IN_SKIP) discard_credit(i, c.prio);
       else if (!enable[i]) disabled_drops[i]++;
       else begin
-        count_malformed(i, MAL_NO_SOP, c.prio, 0);
+        count_malformed(i, MAL_NO_SOP, c.prio, 1);
         discard_credit(i, c.prio);
       end
       return 1;
@@ -357,11 +364,13 @@ class cs_bm_model;
     if (c.length < MIN_LEN || c.length > cfg.max_len) begin
       count_malformed(i, MAL_LENGTH, c.prio, 1);
       discard_credit(i, c.prio);
+      state[i] = IN_SKIP;
       return 1;
     end
     if (c.port >= cfg.num_port || c.prio >= cfg.num_prio) begin
-      count_malformed(i, MAL_INDEX, c.prio, 0);
+      count_malformed(i, MAL_INDEX, c.prio, 1);
       discard_credit(i, c.prio < cfg.num_prio ? c.prio : 0);
+      state[i] = IN_SKIP;
       return 1;
     end
     n = (c.length + CELL_BYTES - 1) / CELL_BYTES;
@@ -403,6 +412,7 @@ class cs_bm_model;
       acct.release_cell(active, pending[0].input_idx, pending[0].prio);
       void'(pending.pop_front());
     end
+    acct.eval_dirty(active);
   endfunction
 
   // Apply every release at once, for checks at rest
@@ -547,6 +557,7 @@ class cs_bm_model;
     int unsigned lost = rest;
     for (int k = first; k < queue[q].size(); k++) lost += queue[q][k].addrs.size();
     lost_cells += lost;
+    frozen_cells += lost;
     frozen[q] = 1;
     irq_status[2] = 1;
     if (code == BERR_LINK_DBE) dbe_link++;
@@ -576,7 +587,7 @@ class cs_bm_model;
   function void free_fault();
     dbe_free++;
     lost_cells++;
-    log_error(BERR_FREE_DBE, MAL_NONE, 0, 0, 0);
+    log_error(BERR_FREE_DBE, MAL_NONE, 0, 0, 1);
   endfunction
 
   // -------------------------------------------------------------------------
@@ -683,13 +694,19 @@ class cs_bm_model;
       return '0;
     end
     e = log[0];
-    mask = e.code == BERR_FREE_DBE ? 32'h8F00_0000 : 32'h8F07_0000;
+    mask = 32'h8F07_0000;
     if (e.code == BERR_MALFORMED) mask |= 32'h0070_0000;
     if (e.prio_known) mask |= 32'h0000_7000;
-    if (e.count_known) begin
-      data = {2'b00, 14'(e.count), 16'd0};
-      data_mask = 32'h3FFF_0000;
-    end
+    // Input errors carry no data, a free-list error its slot, a frozen
+    // queue the cells lost
+    case (e.code)
+      BERR_HEADROOM, BERR_CREDIT, BERR_MALFORMED: data_mask = 32'hFFFF_FFFF;
+      BERR_FREE_DBE: data_mask = 32'hFFFF_E000;
+      default: begin
+        data = {2'b00, 14'(e.count), 16'd0};
+        data_mask = 32'h3FFF_0000;
+      end
+    endcase
     return {1'b1, 3'b000, 4'(e.code), 1'b0, 3'(e.kind), 1'b0, 3'(e.where), 1'b0, 3'(e.prio), 12'd0};
   endfunction
 

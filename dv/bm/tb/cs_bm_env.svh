@@ -57,8 +57,11 @@ class cs_bm_env;
   bit xoff_held[NUM_INPUT_MAX];
   bit refresh_reported[NUM_INPUT_MAX];
   longint unsigned xoff_latency_max;
+  longint unsigned refreshes;
   int unsigned expect_set[NUM_INPUT_MAX][$];
   cs_bm_env peer;
+  // Inputs whose link partner is a port of the peer, and that port
+  bit peer_linked[NUM_INPUT_MAX];
   int unsigned peer_link[NUM_INPUT_MAX];
   int unsigned pfc_link_delay;
 
@@ -69,6 +72,7 @@ class cs_bm_env;
   bit soft_pending;
   longint unsigned soft_fall;
   longint unsigned soft_rise;
+  longint unsigned first_enq_after_rise;
   bit init_seen;
   longint unsigned init_low_since;
 
@@ -101,6 +105,7 @@ class cs_bm_env;
     watchdog_limit = 20_000;
     peer = null;
     pfc_link_delay = 0;
+    for (int i = 0; i < NUM_INPUT_MAX; i++) peer_linked[i] = 0;
     packet_serial = 0;
     exact_enq_latency = 0;
     measure_sop = 0;
@@ -126,6 +131,7 @@ class cs_bm_env;
     first_deq = 0;
     last_deq_any = 0;
     xoff_latency_max = 0;
+    refreshes = 0;
     sop_latency_max = 0;
     eop_presented.delete();
     for (int i = 0; i < NUM_INPUT_MAX; i++) begin
@@ -172,14 +178,20 @@ class cs_bm_env;
     track_init();
 
     for (int i = 0; i < cfg.num_input; i++) begin
-      source[i].sample(vif.init_done, vif.cell_credit[i]);
+      // A cell taken just before a soft reset frees its entry after init_done fell
+      source[i].sample(vif.init_done || soft_fall != 0 && cycle <= soft_fall + 3, vif.cell_credit[i]);
       if (vif.cell_valid[i]) presented[i].push_back(source[i].driving);
     end
     if (vif.deq_valid) take_deq(vif.deq);
     for (int p = 0; p < cfg.num_port; p++) if (vif.port_credit[p]) port_credits[p]++;
     if (vif.enq_rsp_valid) take_enq_rsp(vif.enq_rsp);
     for (int p = 0; p < cfg.num_port; p++)
-      if (vif.pfc_rx_valid[p]) model.pfc_rx(p, vif.pfc_rx[p], cycle, t_ns);
+      if (vif.pfc_rx_valid[p]) begin
+        if (debug)
+          $display("%s cycle %0d: pfc_rx port %0d enable 0x%02h time %0d", name, cycle, p,
+                   vif.pfc_rx[p].class_enable, vif.pfc_rx[p].pause_time[0]);
+        model.pfc_rx(p, vif.pfc_rx[p], cycle, t_ns);
+      end
     for (int i = 0; i < cfg.num_input; i++) begin
       check_pfc_tx(i);
       check_credit_tx(i);
@@ -226,6 +238,7 @@ class cs_bm_env;
         init_seen = 1;
         if (soft_fall != 0) begin
           soft_rise = cycle;
+          first_enq_after_rise = 0;
           if (cycle - soft_fall < cfg.free_delay || cycle - soft_fall > 64)
             bm_error($sformatf("%s: init_done low for %0d cycles after SOFT_RESET, must be %0d to 64",
                                name, cycle - soft_fall, cfg.free_delay));
@@ -253,6 +266,7 @@ class cs_bm_env;
   endfunction
 
   function void expect_sets(int unsigned i);
+    source[i].await_sets();
     expect_set[i].delete();
     for (int p = 0; p < cfg.num_prio; p++) expect_set[i].push_back(p);
     for (int p = 0; p < cfg.num_prio; p++) source[i].credit_limit[p] = model.active.credits[8*i+p];
@@ -283,6 +297,7 @@ class cs_bm_env;
                          cycle - rec.cycle));
     check_round_robin(i);
     enq_count++;
+    if (soft_rise != 0 && first_enq_after_rise == 0) first_enq_after_rise = cycle;
     if (first_enq == 0) first_enq = cycle;
     last_enq = cycle;
     last_progress = cycle;
@@ -398,9 +413,13 @@ class cs_bm_env;
         end
       end
       if (vif.pfc_tx_ready[i]) begin
+        if (debug)
+          $display("%s cycle %0d: pfc_tx input %0d taken, XOFF 0x%02h, the model has 0x%02h", name,
+                   cycle, i, vector, xoff_history[i][$].vector);
         if (!xoff_seen(i, vector, 24))
           bm_error($sformatf("%s: pfc_tx of input %0d taken with XOFF 0x%02h, the model had 0x%02h",
                              name, i, vector, xoff_history[i][$].vector));
+        if (pfc_taken_count[i] > 0 && vector != 0 && vector == pfc_taken_vector[i]) refreshes++;
         pfc_taken_count[i]++;
         pfc_taken_cycle[i] = cycle;
         pfc_taken_t_ns[i] = t_ns;
@@ -408,7 +427,8 @@ class cs_bm_env;
         xoff_held[i] = vector != 0;
         refresh_reported[i] = 0;
         source[i].pfc_taken(frame, cycle);
-        if (peer != null) peer.pfc_from_link(peer_link[i], frame, cycle + pfc_link_delay);
+        if (peer != null && peer_linked[i])
+          peer.pfc_from_link(peer_link[i], frame, cycle + pfc_link_delay);
       end
     end
 
@@ -488,6 +508,7 @@ class cs_bm_env;
     end
     case (addr)
       REG_INPUT_ENABLE: begin
+        for (int i = 0; i < cfg.num_input; i++) if (!data[i]) source[i].await_sets();
         rising = model.set_enable(data[NUM_INPUT_MAX-1:0]);
         for (int i = 0; i < cfg.num_input; i++)
           if (rising[i] && model.active.credit_mode[i]) expect_sets(i);
@@ -531,8 +552,8 @@ class cs_bm_env;
   endfunction
 
   function void check_watchdog();
-    if (watchdog_limit == 0 || watchdog_fired) return;
-    if (!work_pending()) begin
+    if (watchdog_fired) return;
+    if (watchdog_limit == 0 || !work_pending()) begin
       last_progress = cycle;
       return;
     end
@@ -776,6 +797,26 @@ class cs_bm_env;
     return text;
   endfunction
 
+  // Occupancy, XOFF and queues of the model, for a stall report
+  function string state_text();
+    string text;
+    model.settle();
+    text = $sformatf("%s: pool %0d of %0d;", name, model.acct.pool, model.active.t_h);
+    for (int i = 0; i < cfg.num_input; i++)
+      if (model.acct.in_shared[i] != 0 || model.acct.xoff_vector(i) != 0 || !source[i].idle())
+        text = {text, $sformatf(" input %0d shared %0d XOFF 0x%02h backlog %0d credits %0d;", i,
+                                model.acct.in_shared[i], model.acct.xoff_vector(i),
+                                source[i].backlog(), source[i].channel_credits)};
+    for (int q = 0; q < NUM_QUEUE_MAX; q++)
+      if (model.queue[q].size() != 0)
+        text = {text, $sformatf(" queue %0d: %0d packets, %0d cells;", q, model.queue[q].size(),
+                                model.queue_cells[q])};
+    for (int p = 0; p < cfg.num_port; p++)
+      if (port[p].held != 0 || port_credits[p] == 0)
+        text = {text, $sformatf(" port %0d FIFO %0d credits %0d;", p, port[p].held, port_credits[p])};
+    return text;
+  endfunction
+
   task drain(longint unsigned limit = 200_000, int unsigned margin = 40);
     longint unsigned start = cycle;
     do begin
@@ -792,14 +833,10 @@ class cs_bm_env;
   // At rest: occupancy, queues, credits owed, the last PFC state, every
   // counter and the error log against the model
   task final_check(bit registers = 1);
-    int unsigned in_frozen = 0;
     model.settle();
-    for (int q = 0; q < NUM_QUEUE_MAX; q++)
-      if (model.frozen[q])
-        for (int k = 0; k < model.queue[q].size(); k++) in_frozen += model.queue[q][k].addrs.size();
-    if (cellmem.stored() != in_frozen)
+    if (cellmem.stored() != model.frozen_cells)
       bm_error($sformatf("%s: %0d cells still stored at rest, the model has %0d in frozen queues",
-                         name, cellmem.stored(), in_frozen));
+                         name, cellmem.stored(), model.frozen_cells));
     for (int k = 0; k < NUM_QUEUE_MAX; k++)
       if (model.owed[k] != 0)
         bm_error($sformatf("%s: %0d credits of input %0d priority %0d never returned", name,
@@ -862,8 +899,14 @@ class cs_bm_env;
     read_check(REG_LOG_LEVEL, entries, '1, "LOG_LEVEL");
     for (int e = 0; e <= entries; e++) begin
       expected = model.log_info(mask, data, data_mask);
+      if (debug) begin
+        logic [31:0] seen;
+        read_ok(REG_LOG_INFO, seen);
+        $display("%s: log entry %0d: LOG_INFO 0x%08h, the model has 0x%08h", name, e, seen, expected);
+      end
       read_check(REG_LOG_INFO, expected, mask, $sformatf("LOG_INFO of entry %0d", e));
-      if (data_mask != 0) read_check(REG_LOG_DATA, data, data_mask, $sformatf("LOG_DATA of entry %0d", e));
+      if (data_mask != 0 && e < entries)
+        read_check(REG_LOG_DATA, data, data_mask, $sformatf("LOG_DATA of entry %0d", e));
       if (e < entries) write_ok(REG_LOG_POP, 32'h1);
     end
   endtask
