@@ -20,6 +20,8 @@ class cs_bm_model;
   cs_bm_in_state_e state[NUM_INPUT_MAX];
   cs_bm_packet current[NUM_INPUT_MAX];
   longint unsigned packet_serial;
+  // Discarding up to the next sop after a soft reset, which returns no credit
+  bit reset_skip[NUM_INPUT_MAX];
 
 
   // Queues
@@ -111,6 +113,7 @@ class cs_bm_model;
   // SOFT_RESET keeps both sets, the enables, the pauses and the port credits
   function void soft_reset();
     clear_state(IN_SKIP);
+    for (int i = 0; i < NUM_INPUT_MAX; i++) reset_skip[i] = 1;
   endfunction
 
   function void clear_state(cs_bm_in_state_e input_state);
@@ -118,6 +121,7 @@ class cs_bm_model;
     acct.eval_all(active);
     for (int i = 0; i < NUM_INPUT_MAX; i++) begin
       state[i] = input_state;
+      reset_skip[i] = 0;
       current[i] = null;
       headroom_ovf[i] = 0;
       credit_viol[i] = 0;
@@ -347,9 +351,11 @@ class cs_bm_model;
     end
 
     // Between packets, or discarding up to the next sop
+    if (c.sop) reset_skip[i] = 0;
     if (!c.sop) begin
-      if (state[i] == IN_SKIP) discard_credit(i, c.prio);
-      else if (!enable[i]) disabled_drops[i]++;
+      if (state[i] == IN_SKIP) begin
+        if (!reset_skip[i]) discard_credit(i, c.prio);
+      end else if (!enable[i]) disabled_drops[i]++;
       else begin
         count_malformed(i, MAL_NO_SOP, c.prio, 1);
         discard_credit(i, c.prio);
