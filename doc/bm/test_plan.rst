@@ -148,9 +148,10 @@ deadlock pair runs two blocks at the layout size.
    * - ``latency``
      - layout
      - Cells one at a time: ``enq_rsp`` in c+4, sop on ``deq`` by c+9 after
-       the eop. Then six one-cell packets of a lossless priority whose XOFF
-       level is 2 to a paused port: ``pfc_tx`` at most 6 cycles after the
-       crossing ``enq_rsp``.
+       the eop. Then one-cell packets of a lossless priority to a paused port
+       until XOFF, once for each XOFF term (the priority's level, T_H_N and
+       T_H at 4 cells): ``pfc_tx`` at most 6 cycles after the crossing
+       ``enq_rsp``.
    * - ``credit_rate``
      - layout
      - One credit input at 100 Gb/s with 9,216-byte packets and a 100-cycle
@@ -206,8 +207,14 @@ deadlock pair runs two blocks at the layout size.
        the port's other queues go on; then a soft reset and the address check.
    * - ``headroom_without_xoff``
      - layout
-     - The case of finding S1: a lossless packet admitted to headroom while no
-       XOFF term holds. It fails while the XOFF rule leaves headroom out.
+     - A lossless packet admitted to headroom while no other XOFF term holds
+       (the pool 5 cells below T_H): the headroom term raises XOFF, the
+       partner stops and nothing lossless is dropped.
+   * - ``pfc_refresh``
+     - layout
+     - An XOFF held for 50 µs with ``PAUSE_QUANTA`` of 600 ns and
+       ``REFRESH_NS`` of 400 ns: at least one refresh per interval, and no
+       lossless drop although the partner resumes whenever a pause runs out.
    * - ``err_lossy``
      - layout
      - Lossy drops at a small T_H: counted in ``DROPPED``, not logged.
@@ -221,8 +228,10 @@ deadlock pair runs two blocks at the layout size.
        credits never come back.
    * - ``err_malformed``
      - layout
-     - Every malformed kind but the index: no sop, three lengths out of range,
-       cut, long, sop inside a stored and inside a dropped packet.
+     - Every malformed kind but the index: no sop, lengths out of range on
+       one cell and on three (then a cell without sop, which the skip up to
+       the next sop takes without counting), cut, long, sop inside a stored
+       and inside a dropped packet.
    * - ``err_index``
      - small
      - Priority or port at or above the count: ``MAL_INDEX``.
@@ -257,22 +266,28 @@ deadlock pair runs two blocks at the layout size.
        holds a credit.
    * - ``soft_reset_traffic``
      - layout
-     - Three soft resets in mid-traffic: ``init_done_o`` low for
-       ``free_delay`` to 64 cycles, the cell memory's reuse check across it,
-       a register read and cells in the first cycle after it, the credit sets
-       of the credit input; then the address check.
+     - Three soft resets in mid-traffic, the credit sender stopped ahead of
+       each: ``init_done_o`` low for ``free_delay`` to 64 cycles, the cell
+       memory's reuse check across it, a register read taken in the first
+       cycle after it and a waiting cell taken in that cycle (its ``enq_rsp``
+       four cycles after the rise), the credit sets of the credit input and
+       the credits of the cells discarded after it; then the address check.
    * - ``config_edges``
      - full
      - Each check of ``CONFIG_APPLY`` at its edge and one past it, two checks
        at once, ``BST_BUSY`` for an enabled input, an unknown command, and
        every register of the staged and active sets read back.
    * - ``random_mix``
-     - layout, small
+     - full, layout, small
      - A random set (credit inputs, lossless priorities, reserved cells,
-       levels, hysteresis, quanta), random traffic with 8 % malformed
-       packets, throttled sources, random port rates and FIFO depths, random
+       levels, hysteresis, quanta, refresh), 200 random packets per input
+       with 8 % malformed (cut, long, sop inside, length out of range, no
+       sop), throttled sources, random port rates and FIFO depths, random
        pauses, ready at 50 to 100 % on ``pfc_tx`` and ``credit_tx`` and
-       register reads under traffic. Five seeds, two of them from X.
+       register reads under traffic. Eight seeds, two of them from X. The
+       two malformed patterns found at the sop cell itself (finding F1) are
+       left out, so that the mixes can find other faults; ``review_b1``
+       sends them.
    * - ``smoke``
      - layout
      - Four packets on every input, from 64 to 9,216 bytes; also from X.
@@ -315,3 +330,79 @@ B6    ``review_b6``, ``config_edges``
 B7    ``review_b7``, ``throughput``, ``one_port``
 B8    ``review_b8``
 ====  ===================================================================
+
+Results
+-------
+
+The figures below were measured with the simulator on the RTL of main
+merged at ``efdf97a``, each with ``make test BLOCK=bm TEST=name`` (the size
+as the suite lists it). The runs that measure the deadlock pair were made
+before the headroom XOFF term entered the interface chapter, when they
+passed; they now stop on finding F3 before they reach their figures.
+
+=======================  ===========================================  ============================
+Target                   Measured                                     Test
+=======================  ===========================================  ============================
+1 cell in and 1 out per  1.000 in and 0.994 out per cycle over        ``throughput``
+cycle, 100,000 cells     100,063 cells, nothing dropped
+Two ports, credit at     1.000 out per cycle over 10,000 cells        ``review_b7``
+once per cell
+One port alone, 0.5      0.500 out per cycle over 20,000 cells        ``one_port``
+``enq_rsp`` at c+4       4 cycles for every uncontended cell          ``latency``
+sop by c+9 after eop     at most 8 cycles                             ``latency``
+``pfc_tx`` at most 6     at most 2 cycles for each of the three XOFF  ``latency``
+cycles after the         terms
+crossing ``enq_rsp``
+PFC refresh              124 repeated requests in 50 µs at a          ``pfc_refresh``
+                         400 ns interval
+Credits at the stated    270 credits: 100.0 % of line rate            ``credit_rate``
+figure give line rate    (0.2436 cells per cycle)
+Fewer credits, lower     108 credits: 77.0 %                          ``credit_rate``
+rate
+No lossless drop over    1,000,054 cells: 3 lossless packets          ``lossless``
+1,000,000 cells          dropped (finding F3), no credit violation
+Progress with            2,415 to 2,453 cells per 10,000 cycles into  ``deadlock_partition``
+partitioning             each local sink over 60,000 cycles
+Deadlock reported        watchdog fired at cycle 8,045 with both      ``deadlock_watchdog``
+without it               pools at T_H and both link inputs in XOFF
+=======================  ===========================================  ============================
+
+The suite (``taskset -c 2,3 make test BLOCK=bm JOBS=2``, the top-level lines
+and the designers' unit lines) took 1 minute 45 seconds on two cores with the
+failing tests stopping at their twentieth error, and 2 minutes 42 seconds in
+an earlier run in which more of them ran to the end. The budget is about 6
+minutes.
+
+Failing tests
+-------------
+
+Each failing test stays in the suite. ``dv/bm/tests/findings.txt`` gives
+every case with its stimulus, expectation and what was seen.
+
+==================================  ===========================================
+Finding                             Tests that fail on it
+==================================  ===========================================
+F1, a malformed packet found at     ``review_b1``
+its sop is not counted
+F2, a double-bit error in the free  ``err_dbe_free``
+FIFO hands out addresses twice
+F3, headroom use raises no XOFF     ``headroom_without_xoff``, ``lossless``,
+                                    ``review_b2``, ``err_headroom``,
+                                    ``soft_reset_traffic``,
+                                    ``deadlock_partition``,
+                                    ``deadlock_watchdog``
+F4, a rejected sop stops its skip   ``err_malformed``, ``random_mix`` at seeds
+at the packet's eop                 3, 6 and 7
+==================================  ===========================================
+
+Not run
+-------
+
+No SVA build of the top level runs, because the buffer manager has no SVA
+twins of its proofs yet, so no suite line is marked ``sva``. Line and branch
+coverage has not been measured. The testbench builds and runs in Verilator:
+``smoke`` passed there and ``random_mix`` at seed 1 ran to its checks and
+failed on finding F3, as it does in the simulator with that seed's draws.
+The rest of the suite has not been run in Verilator. Double-bit errors are
+injected in the read data of one read, never in a stored word, so the
+behaviour on a second read of a damaged word is not tested.
