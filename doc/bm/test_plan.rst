@@ -401,8 +401,9 @@ Not run
 No SVA build of the top level runs, because the buffer manager has no SVA
 twins of its proofs yet, so no suite line is marked ``sva``. Line and branch
 coverage has not been measured. The testbench builds and runs in Verilator:
-``smoke`` passed there and ``random_mix`` at seed 1 ran to its checks and
-failed on finding F3, as it does in the simulator with that seed's draws.
+``smoke`` passed there, and ``random_mix`` at seed 1 ran to its checks and
+failed on finding F3 (Verilator draws other random values than the simulator
+from the same seed, and there a lossless priority went to headroom).
 The rest of the suite has not been run in Verilator. Double-bit errors are
 injected in the read data of one read, never in a stored word, so the
 behaviour on a second read of a damaged word is not tested.

@@ -38,7 +38,6 @@ class cs_bm_model;
   logic [ADDR_W-1:0] link_faults[$];
   logic [ADDR_W-1:0] packet_faults[$];
   longint unsigned t_ns_at[8];
-  bit check_priority;
 
   // Releases that a later admission may or may not count
   release_t pending[$];
@@ -73,16 +72,12 @@ class cs_bm_model;
   // Totals for the tests
   longint unsigned lossless_drops;
   longint unsigned lossy_drops;
-  longint unsigned cells_stored;
-  longint unsigned cells_sent;
-  longint unsigned packets_sent;
 
   function new(cs_bm_cfg_t cfg);
     this.cfg = cfg;
     staged = new(cfg);
     active = new(cfg);
     acct = new();
-    check_priority = 1;
     reset();
   endfunction
 
@@ -101,9 +96,6 @@ class cs_bm_model;
     packet_serial = 0;
     lossless_drops = 0;
     lossy_drops = 0;
-    cells_stored = 0;
-    cells_sent = 0;
-    packets_sent = 0;
     window_choice = 0;
     window_ambiguous = 0;
     window_guessed = 0;
@@ -329,7 +321,7 @@ class cs_bm_model;
         state[i] = IN_SKIP;
         return 1;
       end
-      store(packet, addr);
+      packet.addrs.push_back(addr);
       if (c.eop) begin
         if (packet.addrs.size() < packet.cells) count_malformed(i, MAL_CUT, c.prio, 1);
         append(i, packet.addrs.size() < packet.cells, cycle);
@@ -394,7 +386,7 @@ class cs_bm_model;
     packet.bad = 0;
     current[i] = packet;
     state[i] = IN_STORED;
-    store(packet, addr);
+    packet.addrs.push_back(addr);
     if (c.eop) begin
       if (n > 1) count_malformed(i, MAL_CUT, c.prio, 1);
       append(i, n > 1, cycle);
@@ -405,11 +397,6 @@ class cs_bm_model;
       state[i] = IN_SKIP;
     end
     return 0;
-  endfunction
-
-  function void store(cs_bm_packet packet, logic [ADDR_W-1:0] addr);
-    packet.addrs.push_back(addr);
-    cells_stored++;
   endfunction
 
   // Releases older than the window are in every later decision
@@ -500,7 +487,7 @@ class cs_bm_model;
       if (surely_paused(q, cycle))
         bm_error($sformatf("packet started on queue %0d (port %0d priority %0d) while it is paused",
                            q, port, d.prio));
-      if (check_priority) check_strict(port, d.prio, cycle);
+      check_strict(port, d.prio, cycle);
       in_packet[port] = 1;
       sending[port] = queue[q][0];
       sent_index[port] = 0;
@@ -535,7 +522,6 @@ class cs_bm_model;
     pending.push_back('{cycle, packet.input_idx, packet.prio});
     if (active.credit_mode[packet.input_idx]) owed[8*packet.input_idx+packet.prio]++;
     queue_cells[8*packet.port+packet.prio]--;
-    cells_sent++;
     sent_index[port]++;
     if (cut) begin
       freeze(8 * packet.port + packet.prio, 1, packet.addrs.size() - sent_index[port], BERR_LINK_DBE);
@@ -546,7 +532,6 @@ class cs_bm_model;
       void'(queue[8*packet.port+packet.prio].pop_front());
       in_packet[port] = 0;
       last_eop[port] = cycle;
-      packets_sent++;
       // A failed packet link behind this packet freezes the queue before the next one
       foreach (packet_faults[f]) if (packet_faults[f] == packet.addrs[0]) begin
         packet_faults.delete(f);
@@ -599,10 +584,6 @@ class cs_bm_model;
   // -------------------------------------------------------------------------
   // Registers
   // -------------------------------------------------------------------------
-
-  function int unsigned queued_packets(int unsigned q);
-    return queue[q].size();
-  endfunction
 
   function bit any_frozen();
     foreach (frozen[q]) if (frozen[q]) return 1;

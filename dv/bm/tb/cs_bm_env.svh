@@ -51,7 +51,6 @@ class cs_bm_env;
   xoff_change_t xoff_history[NUM_INPUT_MAX][$];
   longint unsigned xoff_due[NUM_INPUT_MAX][NUM_PRIO_MAX];
   longint unsigned pfc_taken_count[NUM_INPUT_MAX];
-  longint unsigned pfc_taken_cycle[NUM_INPUT_MAX];
   logic [63:0] pfc_taken_t_ns[NUM_INPUT_MAX];
   logic [NUM_PRIO_MAX-1:0] pfc_taken_vector[NUM_INPUT_MAX];
   bit xoff_held[NUM_INPUT_MAX];
@@ -85,8 +84,6 @@ class cs_bm_env;
   longint unsigned deq_count;
   longint unsigned first_enq;
   longint unsigned last_enq;
-  longint unsigned first_deq;
-  longint unsigned last_deq_any;
 
   function new(string name, cs_bm_cfg_t cfg, virtual cs_bm_dut_if vif);
     this.name = name;
@@ -128,8 +125,6 @@ class cs_bm_env;
     deq_count = 0;
     first_enq = 0;
     last_enq = 0;
-    first_deq = 0;
-    last_deq_any = 0;
     xoff_latency_max = 0;
     refreshes = 0;
     sop_latency_max = 0;
@@ -141,7 +136,6 @@ class cs_bm_env;
       xoff_history[i].push_back('{0, '0});
       for (int p = 0; p < NUM_PRIO_MAX; p++) xoff_due[i][p] = 0;
       pfc_taken_count[i] = 0;
-      pfc_taken_cycle[i] = 0;
       pfc_taken_t_ns[i] = 0;
       pfc_taken_vector[i] = '0;
       xoff_held[i] = 0;
@@ -334,8 +328,6 @@ class cs_bm_env;
     int unsigned p = d.port;
     if (debug) $display("%s cycle %0d: deq %s", name, cycle, deq_text(d));
     deq_count++;
-    if (first_deq == 0) first_deq = cycle;
-    last_deq_any = cycle;
     last_progress = cycle;
     if (p >= cfg.num_port) begin
       bm_error($sformatf("%s: deq to port %0d", name, p));
@@ -421,7 +413,6 @@ class cs_bm_env;
                              name, i, vector, xoff_history[i][$].vector));
         if (pfc_taken_count[i] > 0 && vector != 0 && vector == pfc_taken_vector[i]) refreshes++;
         pfc_taken_count[i]++;
-        pfc_taken_cycle[i] = cycle;
         pfc_taken_t_ns[i] = t_ns;
         pfc_taken_vector[i] = vector;
         xoff_held[i] = vector != 0;
@@ -630,10 +621,6 @@ class cs_bm_env;
 
   function void hold_ports(bit on);
     for (int p = 0; p < NUM_PORT_MAX; p++) port[p].hold = on;
-  endfunction
-
-  function void hold_sources(bit on);
-    for (int i = 0; i < NUM_INPUT_MAX; i++) source[i].hold = on;
   endfunction
 
   function bit sources_idle();

@@ -13,7 +13,6 @@ class cs_bm_port;
   int unsigned drain_per_1000;
   int unsigned accumulated;
   bit hold;
-  longint unsigned credits_given;
   longint unsigned cells_received;
   cs_bm_deq_t drained[$];
   bit keep_drained;
@@ -33,7 +32,6 @@ class cs_bm_port;
     to_grant = depth;
     debt = 0;
     accumulated = 0;
-    credits_given = 0;
     cells_received = 0;
     fifo.delete();
     drained.delete();
@@ -75,7 +73,6 @@ class cs_bm_port;
     end else if (held == 0) accumulated = 0;
     if (init_done && to_grant > 0) begin
       to_grant--;
-      credits_given++;
       return 1;
     end
     return 0;

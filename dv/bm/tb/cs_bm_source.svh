@@ -62,11 +62,8 @@ class cs_bm_source;
   int unsigned budget_x4;
   int unsigned throttle_pct;
   bit hold;
-  bit freeze;
-  bit ordered;
   pfc_due_t pfc_due[$];
   credit_due_t credit_due[$];
-  longint unsigned sets_seen;
 
   // Packets and cells
   cs_bm_send packets[$];
@@ -79,7 +76,6 @@ class cs_bm_source;
 
   longint unsigned packets_started;
   longint unsigned cells_presented;
-  longint unsigned first_cycle;
   longint unsigned last_cycle;
 
   function new(int unsigned index, virtual cs_bm_dut_if vif, int unsigned depth,
@@ -96,8 +92,6 @@ class cs_bm_source;
     rate_x4 = 0;
     throttle_pct = 0;
     hold = 0;
-    freeze = 0;
-    ordered = 0;
     credit_slack = 0;
     reset();
   endfunction
@@ -118,10 +112,8 @@ class cs_bm_source;
     on_wire_at.delete();
     driving_valid = 0;
     budget_x4 = 0;
-    sets_seen = 0;
     packets_started = 0;
     cells_presented = 0;
-    first_cycle = 0;
     last_cycle = 0;
   endfunction
 
@@ -176,9 +168,8 @@ class cs_bm_source;
   // Next packet: the first that may start, keeping each priority's order
   function void pick(logic [63:0] t_ns, longint unsigned cycle);
     bit blocked[NUM_PRIO_MAX];
-    int unsigned scan = ordered ? 1 : 16;
     foreach (blocked[p]) blocked[p] = 0;
-    for (int k = 0; k < packets.size() && k < scan; k++) begin
+    for (int k = 0; k < packets.size() && k < 16; k++) begin
       cs_bm_send packet = packets[k];
       if (blocked[packet.prio % NUM_PRIO_MAX]) continue;
       if (may_start(packet, t_ns, cycle)) begin
@@ -214,7 +205,6 @@ class cs_bm_source;
       if (credit.set) begin
         credits[credit.prio] = credit.count;
         set_seen[credit.prio] = 1;
-        sets_seen++;
       end else credits[credit.prio] += credit.count;
       if (credits[credit.prio] > int'(credit_limit[credit.prio] + credit_slack))
         bm_error($sformatf("input %0d: the sender holds %0d credits of priority %0d, its allocation is %0d",
@@ -248,7 +238,7 @@ class cs_bm_source;
     end
 
     // Present
-    driving_valid = !freeze && on_wire.size() > 0 && on_wire_at[0] <= cycle && channel_credits > 0
+    driving_valid = on_wire.size() > 0 && on_wire_at[0] <= cycle && channel_credits > 0
         && (throttle_pct == 0 || $urandom_range(99) >= throttle_pct);
     if (driving_valid) begin
       driving = on_wire.pop_front();
@@ -256,7 +246,6 @@ class cs_bm_source;
       driving.cycle = cycle;
       channel_credits--;
       cells_presented++;
-      if (first_cycle == 0) first_cycle = cycle;
       last_cycle = cycle;
       vif.cell_valid[index] = 1;
       vif.cell_in[index].sop = driving.sop;

@@ -42,26 +42,8 @@ class cs_bm_test;
                peer.enq_count, peer.deq_count, peer.refreshes);
   endfunction
 
-  // A set that keeps the reset values but for the changes a test makes
-  function cs_bm_set current_set();
-    return env.model.active.copy();
-  endfunction
-
   function int unsigned all_inputs();
     return (1 << cfg.num_input) - 1;
-  endfunction
-
-  // Random packets of the given lengths from one input
-  function void random_packets(int unsigned input_idx, int unsigned count, int unsigned low,
-                               int unsigned high, logic [NUM_PRIO_MAX-1:0] prios,
-                               logic [NUM_PORT_MAX-1:0] ports);
-    for (int n = 0; n < count; n++) begin
-      int unsigned prio;
-      int unsigned port;
-      do prio = $urandom_range(cfg.num_prio - 1); while (!prios[prio]);
-      do port = $urandom_range(cfg.num_port - 1); while (!ports[port]);
-      env.send(input_idx, prio, port, random_length(low, high));
-    end
   endfunction
 
   task settle(longint unsigned limit = 200_000);
