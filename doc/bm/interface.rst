@@ -267,7 +267,9 @@ request while any priority is in XOFF. A change while a request waits
 updates the waiting request. The XOFF latency is bounded: with the channel
 ready, ``pfc_tx_valid_o`` rises at most 6 cycles after the ``enq_rsp`` of the
 sop whose admission made the XOFF condition true, which is at most 8 cycles
-after the admission itself.
+after the admission itself. XON has no stated bound, because nothing is sized
+by it: the request follows the ``deq`` that made every XON condition true
+within a few cycles, as the XOFF request does.
 
 Credits
 ~~~~~~~
@@ -279,7 +281,8 @@ priority while the channel is busy, and the waiting transfer's count may grow
 until it is taken. Priorities with a sum take turns.
 
 When a credit input is enabled (its ``INPUT_ENABLE`` bit goes from 0 to 1),
-and for every enabled credit input after a soft reset, the block sends one
+and for every enabled credit input after a soft reset (possibly while
+``init_done_o`` is still low), the block sends one
 transfer with ``set`` high for each priority below ``num_prio``, priorities
 in increasing order, carrying ``CREDITS(i,p)``. These replace whatever the
 sender holds. Increments summed before a set are dropped, and no increment
