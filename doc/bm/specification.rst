@@ -17,8 +17,15 @@ requests that meet are specified in :doc:`interface`. This chapter explains
 how the inside is put together, and the unit chapters give the pipelines of
 the units that have one:
 
-* :doc:`control` (cs_bm_csr)
+* :doc:`ingress` (cs_bm_ingress)
+* :doc:`account` (cs_bm_account)
+* :doc:`freelist` (cs_bm_freelist)
+* :doc:`queue` (cs_bm_queue)
+* :doc:`egress` (cs_bm_egress and its pause timers)
 * :doc:`linkfc` (cs_bm_linkfc)
+* :doc:`control` (cs_bm_csr)
+
+The test plan is :doc:`test_plan`.
 
 Block diagram
 -------------
