@@ -168,7 +168,8 @@ Register                  Counted
 ``DROPPED(k)``            ``IEV_LOSSY``, ``IEV_HEADROOM`` and ``IEV_CREDIT`` of k
 ``HEADROOM_OVF(i)``       ``IEV_HEADROOM`` of input i
 ``CREDIT_VIOL(i)``        ``IEV_CREDIT`` of input i
-``MALFORMED(i)``          ``IEV_MALFORMED`` of input i
+``MALFORMED(i)``          every event of input i with a malformed kind other than
+                          ``MAL_NONE``, and every ``IEV_MALFORMED``
 ``DISABLED_DROPS(i)``     ``IEV_DISABLED`` of input i
 ``XOFF_COUNT(k)``         each cycle in which ``xoff_i`` of k rises
 ``HEADROOM_PEAK(k)``      the largest ``headroom_use`` of k seen
@@ -179,6 +180,12 @@ Register                  Counted
 ``LOST_CELLS``            the ``count`` of each queue record, and 1 for each free
                           list record
 ========================  =========================================================
+
+A sop that is admitted and is cut or overlong in the same cell (a sop with
+eop for a packet of more than one cell, or a one-cell sop without eop)
+arrives as one ``IEV_ADMIT`` with ``MAL_CUT`` or ``MAL_LONG`` in its
+malformed field. It counts in both ``ADMITTED`` and ``MALFORMED``, which is
+why ``MALFORMED`` looks at the malformed field and not only at the kind.
 
 The XOFF state is followed through a soft reset, so a priority that stays in
 XOFF across it is not counted again.
@@ -229,6 +236,7 @@ taken alone at its edge, once passing and once failing by one, followed by
 40 random sets around the edges, and after each apply the whole active set
 is read back against the model. The bench also covers the reset values, the
 writes above the configured counts, byte strobes, unknown codes, SOFT_RESET
-and its ``init_done`` window, the statistics counters, the occupancy and
+and its ``init_done`` window, the statistics counters (with admissions that
+carry ``MAL_CUT`` and ``MAL_LONG``), the occupancy and
 queue reads, a frozen queue with its interrupt, three errors logged in one
 cycle and an overflowing log.

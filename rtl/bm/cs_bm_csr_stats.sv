@@ -66,10 +66,7 @@ module cs_bm_csr_stats
   typedef logic [NUM_INPUT_MAX*NUM_PRIO_MAX-1:0][31:0] entry_words_t;
 
   logic                                                           in_event_valid_q;
-  // The malformed kind is logged, not counted
-  /* verilator lint_off UNUSEDSIGNAL */
   cs_bm_in_event_t                                                in_event_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic            [  NUM_INPUT_MAX-1:0][ NUM_PRIO_MAX-1:0]       xoff_q;
   // Only the rises of the configured entries are counted
   /* verilator lint_off UNUSEDSIGNAL */
@@ -189,7 +186,10 @@ module cs_bm_csr_stats
       assign here = in_event_valid_q && 32'(in_event_q.input_idx) == i;
       assign add[INPUT_HEADROOM_OVF] = here && in_event_q.kind == IEV_HEADROOM;
       assign add[INPUT_CREDIT_VIOL] = here && in_event_q.kind == IEV_CREDIT;
-      assign add[INPUT_MALFORMED] = here && in_event_q.kind == IEV_MALFORMED;
+      // A sop that is admitted and cut or overlong at once comes as IEV_ADMIT
+      // with its malformed kind, and counts here as well as in ADMITTED.
+      assign add[INPUT_MALFORMED] = here
+          && (in_event_q.kind == IEV_MALFORMED || in_event_q.malformed != MAL_NONE);
       assign add[INPUT_DISABLED] = here && in_event_q.kind == IEV_DISABLED;
 
       for (genvar c = 0; c < NUM_INPUT_COUNT; c++) begin : g_count

@@ -828,10 +828,11 @@ module tb_cs_bm_csr_env
     return 13'(base + 4 * (8 * i + p));
   endfunction
 
-  task automatic pulse_event(cs_bm_iev_e kind, int i, int p);
+  task automatic pulse_event(cs_bm_iev_e kind, int i, int p,
+                             cs_bm_malformed_e malformed = MAL_NONE);
     in_event_valid = 1'b1;
     in_event.kind = kind;
-    in_event.malformed = kind == IEV_MALFORMED ? MAL_NO_SOP : MAL_NONE;
+    in_event.malformed = (kind == IEV_MALFORMED && malformed == MAL_NONE) ? MAL_NO_SOP : malformed;
     in_event.input_idx = INPUT_W'(i);
     in_event.prio = PRIO_W'(p);
     @(negedge clk_i);
@@ -858,6 +859,9 @@ module tb_cs_bm_csr_env
 
     // Counters of one input and priority
     repeat (3) pulse_event(IEV_ADMIT, i, p);
+    // Sops admitted and cut or overlong at once
+    pulse_event(IEV_ADMIT, i, p, MAL_CUT);
+    pulse_event(IEV_ADMIT, i, p, MAL_LONG);
     pulse_event(IEV_LOSSY, i, p);
     pulse_event(IEV_HEADROOM, i, p);
     pulse_event(IEV_CREDIT, i, p);
@@ -880,14 +884,14 @@ module tb_cs_bm_csr_env
     @(negedge clk_i);
     queue_sbe = 2'b00;
     repeat (3) @(negedge clk_i);
-    expect_reg(entry_offset('h1000, i, p), 3, "ADMITTED");
+    expect_reg(entry_offset('h1000, i, p), 5, "ADMITTED");
     expect_reg(entry_offset('h1000, 0, 0), 1, "ADMITTED(0,0)");
     expect_reg(entry_offset('h1100, i, p), 3, "DROPPED");
     expect_reg(entry_offset('h1200, i, p), 2, "XOFF_COUNT");
     expect_reg(entry_offset('h1300, i, p), 5, "HEADROOM_PEAK");
     expect_reg(13'('h1940 + 4 * i), 1, "HEADROOM_OVF");
     expect_reg(13'('h1980 + 4 * i), 1, "CREDIT_VIOL");
-    expect_reg(13'('h19C0 + 4 * i), 2, "MALFORMED");
+    expect_reg(13'('h19C0 + 4 * i), 4, "MALFORMED");
     expect_reg(13'('h1A00 + 4 * i), 1, "DISABLED_DROPS");
     expect_reg(REG_SBE_LINK, 2, "SBE_LINK");
     expect_reg(REG_SBE_LINK + 13'd4, 1, "SBE_PKT");
