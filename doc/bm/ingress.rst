@@ -103,7 +103,7 @@ Buffer Overflow").
 Packet state
 ------------
 
-Stage 1 keeps, per input, one of four phases and the packet in progress:
+Stage 1 keeps, per input, one of three phases and the packet in progress:
 
 =======================  ====================================================
 Phase                    Meaning
@@ -113,7 +113,6 @@ Phase                    Meaning
                          to the next sop, with or without a credit return
 ``PH_PACKET``            inside a packet whose sop went to admission: its port,
                          priority, length, cells and the cells seen so far
-``PH_DROP_MALFORMED``    inside a packet whose sop was malformed
 =======================  ====================================================
 
 Stage 2 keeps, per input, whether the packet in progress was stored (the
@@ -134,17 +133,25 @@ The cell outcomes are the interface's table. In terms of the phases:
   drop, a sop with a length outside 64 to ``max_len`` is ``MAL_LENGTH``, one
   with a port or priority out of range is ``MAL_INDEX`` (the length is
   checked first), and any other sop goes to admission and starts a packet.
-  A non-sop cell is discarded silently in ``PH_SKIP``, and in ``PH_IDLE`` is
-  a disabled drop or ``MAL_NO_SOP``.
+  After ``MAL_LENGTH`` or ``MAL_INDEX`` the input goes to ``PH_SKIP`` with
+  credit returns, whether the sop had eop or not. Its length cannot be
+  trusted, so we do not look for the eop that it would give. A non-sop cell
+  is discarded silently in ``PH_SKIP``, and in ``PH_IDLE`` is a disabled
+  drop or ``MAL_NO_SOP``.
 * In ``PH_PACKET`` of a stored packet, cells are stored up to the last one.
   An eop before it cuts the packet (``MAL_CUT``), the last cell without eop
   ends it as overlong (``MAL_LONG``, then ``PH_SKIP``), and a sop ends it
   (``MAL_SOP_INSIDE``, the sop discarded, then ``PH_SKIP``). Each of these
   appends the stored cells as a bad packet, and a cut or a sop also
   releases the cells not stored.
-* In ``PH_PACKET`` of a dropped packet, and in ``PH_DROP_MALFORMED``, cells
-  are discarded to the eop, and a sop is ``MAL_SOP_INSIDE`` and leads to
-  ``PH_SKIP``.
+* In ``PH_PACKET`` of a packet dropped at admission, cells are discarded
+  to the eop without a credit return, and a sop is ``MAL_SOP_INSIDE`` and
+  leads to ``PH_SKIP``.
+
+For example, a sop of length 20 on three cells, the third with eop, and
+then a cell without sop: the sop is ``MAL_LENGTH``, the other three cells
+are discarded in ``PH_SKIP`` without further events, and on a credit input
+all four give their credit back.
 
 A packet whose sop is also its last cell needs no later cell to end it. A
 sop with eop and more than one cell is admitted and cut at once, and a
@@ -278,8 +285,9 @@ address), the link write, the append, the event, the error and the credit
 return. It also checks that a cell with nothing else queued or presented is
 taken in the cycle after it came, and that no sender ever holds more than
 ``in_depth`` credits. The packets include every malformed case of the table,
-sops cut at once, lengths and indexes out of range, sparse phases and
-phases at full rate. A hard reset comes in mid-traffic.
+sops cut at once, lengths and indexes out of range (half of them followed
+by a stray cell without sop, which must be skipped silently), sparse phases
+and phases at full rate. A hard reset comes in mid-traffic.
 
 Synthesis
 ---------

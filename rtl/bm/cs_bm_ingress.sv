@@ -65,8 +65,7 @@ module cs_bm_ingress
   typedef enum logic [1:0] {
     PH_IDLE,
     PH_SKIP,
-    PH_PACKET,
-    PH_DROP_MALFORMED
+    PH_PACKET
   } phase_e;
 
   typedef enum logic [1:0] {
@@ -303,10 +302,13 @@ module cs_bm_ingress
       if (!enable) begin
         outcome.event_kind = IEV_DISABLED;
       end else if (bad_length || bad_index) begin
+        // The length cannot be trusted, so neither can the eop that would end
+        // the packet: skip to the next sop, eop or not.
         outcome.event_kind = IEV_MALFORMED;
         outcome.malformed = bad_length ? MAL_LENGTH : MAL_INDEX;
         outcome.credit_back = 1'b1;
-        next.phase = eop ? PH_IDLE : PH_DROP_MALFORMED;
+        next.phase = PH_SKIP;
+        next.skip_credit = 1'b1;
       end else begin
         outcome.action = ACT_ADMIT;
         outcome.append = eop || (cells == CELLS_W'(1));
@@ -386,9 +388,8 @@ module cs_bm_ingress
     end
   endfunction
 
-  // A cell inside a packet that was dropped at its sop
-  function automatic void inside_dropped(input logic sop, input logic eop, input phase_e phase,
-                                         input logic credit_back, output outcome_t outcome,
+  // A cell inside a packet that was dropped at its admission
+  function automatic void inside_dropped(input logic sop, input logic eop, output outcome_t outcome,
                                          output next_t next);
     outcome = '0;
     outcome.action = ACT_DISCARD;
@@ -402,8 +403,7 @@ module cs_bm_ingress
       next.phase = PH_SKIP;
       next.skip_credit = 1'b1;
     end else begin
-      outcome.credit_back = credit_back;
-      next.phase = eop ? PH_IDLE : phase;
+      next.phase = eop ? PH_IDLE : PH_PACKET;
     end
   endfunction
 
@@ -423,12 +423,7 @@ module cs_bm_ingress
           inside_stored(cell1.sop, cell1.eop, packet_cells1, seen1, position1, stored_outcome,
                         stored_next);
         end
-        inside_dropped(cell1.sop, cell1.eop, PH_PACKET, 1'b0, dropped_outcome, dropped_next);
-      end
-      PH_DROP_MALFORMED: begin
-        inside_dropped(cell1.sop, cell1.eop, PH_DROP_MALFORMED, 1'b1, stored_outcome, stored_next);
-        dropped_outcome = stored_outcome;
-        dropped_next = stored_next;
+        inside_dropped(cell1.sop, cell1.eop, dropped_outcome, dropped_next);
       end
       default: begin
         between_packets(cell1.sop, cell1.eop, enabled, length_bad, index_bad, cells1, 1'b0, 1'b0,

@@ -58,7 +58,6 @@ module tb_cs_bm_ingress_checker
   typedef struct {
     in_state_e state;
     bit        skip_credit;
-    bit        dropped_credit;
     int        cells;
     int        stored;
     int        port;
@@ -335,8 +334,11 @@ module tb_cs_bm_ingress_checker
       cell_prio = (kind == 10 && k > 0) ? $urandom_range(7) : prio;
       pending_cells[i].push_back(make_cell(k == 0, eop, cell_port, cell_prio, length));
     end
-    // A stray cell without sop
-    if (kind == 7) pending_cells[i].push_back(make_cell(0, chance(50), port, prio, length));
+    // A stray cell without sop, also behind a sop that is rejected for its
+    // length or index, where the input still skips to the next sop
+    if (kind == 7 || (kind inside {[1 : 3]} && chance(50))) begin
+      pending_cells[i].push_back(make_cell(0, chance(50), port, prio, length));
+    end
     // The eop of the next packet arrives with its sop: a cut at the sop
     if (kind == 8) begin
       length = $urandom_range(CELL_BYTES + 1, CFG.max_len);
@@ -491,8 +493,8 @@ module tb_cs_bm_ingress_checker
     if (!length_ok(int'(c.length)) || int'(c.port) >= CFG.num_port || int'(c.prio) >= NQ) begin
       malformed(length_ok(int'(c.length)) ? MAL_INDEX : MAL_LENGTH, result);
       result.credit_back = 1;
-      model[i].state = c.eop ? IN_IDLE : IN_DROPPED;
-      model[i].dropped_credit = 1;
+      model[i].state = IN_SKIP;
+      model[i].skip_credit = 1;
       return;
     end
     advance_model(decision_cycle);
@@ -510,7 +512,6 @@ module tb_cs_bm_ingress_checker
         result.err_code  = (kind == IEV_HEADROOM) ? BERR_HEADROOM : BERR_CREDIT;
       end
       model[i].state = c.eop ? IN_IDLE : IN_DROPPED;
-      model[i].dropped_credit = 0;
       return;
     end
     result.stored  = 1;
@@ -560,9 +561,8 @@ module tb_cs_bm_ingress_checker
           result.credit_back = 1;
           model[i].state = IN_SKIP;
           model[i].skip_credit = 1;
-        end else begin
-          result.credit_back = model[i].dropped_credit;
-          if (c.eop) model[i].state = IN_IDLE;
+        end else if (c.eop) begin
+          model[i].state = IN_IDLE;
         end
       end
       default: begin
@@ -790,7 +790,6 @@ module tb_cs_bm_ingress_checker
     for (int i = 0; i < NI; i++) begin
       model[i].state = hard ? IN_IDLE : IN_SKIP;
       model[i].skip_credit = 0;
-      model[i].dropped_credit = 0;
       model[i].chain = 0;
       model[i].stored = 0;
       model[i].cells = 0;
