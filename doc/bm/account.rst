@@ -148,7 +148,8 @@ XOFF
 XOFF applies to the lossless priorities of PFC inputs below the configured
 sizes, and is 0 elsewhere. In every cycle we form, from the counters:
 
-* on: ``shared >= XOFF(i,p)``, ``in_shared >= T_H_N`` or ``pool >= T_H``;
+* on: ``hdr > 0``, ``shared >= XOFF(i,p)``, ``in_shared >= T_H_N`` or
+  ``pool >= T_H``;
 * off: ``hdr = 0``, ``shared <= XON(i,p)``, ``in_shared <= T_H_N -
   HYST_INPUT`` and ``pool <= T_H - HYST_POOL``.
 
@@ -157,6 +158,14 @@ and is XON otherwise. Where on and off hold together, which happens at a
 hysteresis of 0 (for example ``pool = T_H``), XOFF wins, so that a level
 that stands still never makes the state toggle from cycle to cycle. The two
 hysteresis levels come from a copy of the set that is a cycle old.
+
+The headroom term matters on its own. With the pool at 195 of a ``T_H`` of
+200 and a 72-cell packet on a lossless priority, the packet does not fit
+the shared pool and goes to headroom, while ``pool``, ``in_shared`` and
+``shared`` all stay below their levels. Without ``hdr > 0`` among the on
+terms no XOFF would go out and the partner would keep sending into the
+headroom until it overflowed. Both compares with zero come from one test of
+``hdr``, so the term adds no delay to the state.
 
 Hazards
 -------
@@ -221,8 +230,9 @@ bench counts the cases at each: reserved exactly full, the pool and the
 input's share exactly at and one past ``T_H`` and ``T_H_N``, headroom
 exactly full and one over, credits exactly full and one over, a free with
 an admission and a free with a release on one target in one cycle,
-back-to-back admissions on one target, and XOFF set and cleared. Each must
-be met at least 20 times.
+back-to-back admissions on one target, XOFF set and cleared, and XOFF set
+by headroom use while every other on term is false. Each must be met at
+least 20 times.
 
 Synthesis
 ---------

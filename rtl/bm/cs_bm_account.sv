@@ -1016,14 +1016,19 @@ module cs_bm_account
     for (genvar p = 0; p < NUM_PRIO_MAX; p++) begin : g_xoff_prio
       if (i < NUM_INPUT && p < NUM_PRIO) begin : g_used
         logic active;
+        logic headroom_empty;
         logic on;
         logic off;
 
+        // A packet can go to headroom with no other term true (the pool just
+        // under T_H and the packet larger than the room left), so headroom use
+        // raises XOFF by itself.
         assign active = !conf_i.credit_mode[i] && conf_i.lossless[i][p];
-        assign on = (shared_q[i][p] >= conf_i.xoff[i][p]) || (in_shared_q[i] >= conf_i.t_h_n)
-            || pool_on;
-        assign off = (hdr_q[i][p] == '0) && (shared_q[i][p] <= conf_i.xon[i][p])
-            && input_off[i] && pool_off;
+        assign headroom_empty = (hdr_q[i][p] == '0);
+        assign on = !headroom_empty || (shared_q[i][p] >= conf_i.xoff[i][p])
+            || (in_shared_q[i] >= conf_i.t_h_n) || pool_on;
+        assign off = headroom_empty && (shared_q[i][p] <= conf_i.xon[i][p]) && input_off[i]
+            && pool_off;
 
         always_ff @(posedge clk_i or negedge rst_ni) begin
           if (!rst_ni) begin

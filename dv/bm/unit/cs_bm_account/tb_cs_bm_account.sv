@@ -3,7 +3,7 @@ module tb_cs_bm_account;
   import cs_bm_pkg::*;
 
   localparam int CONFIGS = 2;
-  localparam int COVER_POINTS = 14;
+  localparam int COVER_POINTS = 15;
   localparam int CYCLES_PER_PHASE = 40000;
   localparam int RESET_CYCLES = 3;
   localparam int COVER_MIN = 20;
@@ -83,8 +83,9 @@ module tb_cs_bm_account;
                reached[i][3], reached[i][4], reached[i][5], reached[i][6],
                "credits full %0d, credits over %0d", reached[i][7], reached[i][8]);
       $display("  same cycle: free with admission %0d, free with release %0d, ", reached[i][9],
-               reached[i][10], "back-to-back admissions %0d; XOFF on %0d, off %0d", reached[i][11],
-               reached[i][12], reached[i][13]);
+               reached[i][10], "back-to-back admissions %0d; XOFF on %0d, off %0d, ",
+               reached[i][11], reached[i][12], reached[i][13], "on from headroom alone %0d",
+               reached[i][14]);
       total_errors += errors[i];
       for (int k = 0; k < COVER_POINTS; k++) begin
         if (reached[i][k] < COVER_MIN) begin

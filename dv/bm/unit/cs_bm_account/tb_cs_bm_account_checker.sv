@@ -7,7 +7,7 @@ module tb_cs_bm_account_checker
 #(
     parameter cs_bm_cfg_t CFG = BM_CFG_FORMAL,
     parameter string NAME = "accounting",
-    parameter int COVER_POINTS = 14
+    parameter int COVER_POINTS = 15
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -36,7 +36,8 @@ module tb_cs_bm_account_checker
     COV_FREE_WITH_RELEASE,
     COV_BACK_TO_BACK,
     COV_XOFF_ON,
-    COV_XOFF_OFF
+    COV_XOFF_OFF,
+    COV_XOFF_HEADROOM
   } cover_e;
 
   typedef struct {
@@ -239,17 +240,20 @@ module tb_cs_bm_account_checker
     for (int i = 0; i < NI; i++) begin
       for (int p = 0; p < NQ; p++) begin
         bit active;
+        bit levels_on;
         bit on;
         bit off;
         bit next;
         active = !conf.credit_mode[i] && conf.lossless[i][p];
-        on = counters.shared[i][p] >= int'(conf.xoff[i][p])
+        levels_on = counters.shared[i][p] >= int'(conf.xoff[i][p])
             || counters.in_shared[i] >= int'(conf.t_h_n) || counters.pool >= int'(conf.t_h);
+        on = levels_on || counters.hdr[i][p] > 0;
         off = counters.hdr[i][p] == 0 && counters.shared[i][p] <= int'(conf.xon[i][p])
             && counters.in_shared[i] <= int'(conf.t_h_n) - int'(conf.hyst_input)
             && counters.pool <= int'(conf.t_h) - int'(conf.hyst_pool);
         next = active && (on || (xoff_model[i][p] && !off));
         if (next && !xoff_model[i][p]) cover_o[COV_XOFF_ON]++;
+        if (next && !xoff_model[i][p] && !levels_on) cover_o[COV_XOFF_HEADROOM]++;
         if (!next && xoff_model[i][p]) cover_o[COV_XOFF_OFF]++;
         xoff_model[i][p] = next;
       end
