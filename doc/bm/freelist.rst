@@ -84,10 +84,11 @@ and 8 check bits), which never overflow because the list never holds more
 than ``num_cell`` addresses. A slot is read no earlier than the cycle after
 its write, so a read never meets the write of its own slot. The unit issues
 a read in every cycle in which the FIFO holds a written slot and the
-prefetch buffer has room for the read and for every read in flight. With
-four entries the buffer covers the loop from a take to the read that
-replaces it (take in *y*, read in *y* + 1, data in *y* + 3, ready in
-*y* + 4), so the list sustains one take per cycle out of the FIFO.
+prefetch buffer has room for the read and for every read in flight. Four
+entries cover the loop from a take to the read that replaces it (take in
+*y*, read in *y* + 1, data in *y* + 3, ready in *y* + 4), so the list
+sustains one take per cycle out of the FIFO. The buffer has eight, and the
+other four are the margin for lost words (below).
 
 Errors
 ~~~~~~
@@ -101,10 +102,23 @@ lands on one of the zero bits can only come from three or more flips, so
 such a word is dropped in the same way. The interface counts the dropped
 address in ``LOST_CELLS``.
 
-A dropped word leaves a hole in the reads, so the address behind it can come
-one cycle late while the ingress takes in every cycle. The pools then lack
-the lost address until the next soft reset, which is the interface's rule
-for every address lost to a double-bit error.
+A dropped word leaves a hole in the reads. The ingress never looks at
+``ready_o`` (the pools promise it an address), so the hole must not reach
+``addr_o``. With takes in every cycle a buffer of four would run empty one
+cycle after the lost word, the take would find nothing, and from then on
+the buffer would hand out its stale entries again. The four spare entries
+cover the hole instead. While takes continue in every cycle the buffer
+stays one entry lower for each lost word, and every cycle without a take
+wins one entry back, so the list covers up to four lost words in one
+unbroken run of takes. A fifth in the same run would still empty it. At a
+rate of one double-bit error in many millions of reads we accept that.
+
+A lost address stays lost until the next soft reset, and the pools are
+not made smaller for it. The argument of "Pipeline" then falls short by one
+address per loss, so once the pools are full to within the lost addresses
+of their limit, a take can still find the list empty. Software should
+therefore issue a soft reset after a ``BERR_FREE_DBE`` at its next quiet
+moment.
 
 Hazards
 -------
@@ -150,12 +164,17 @@ register-file macros). Its model keeps the never-used addresses in order and
 the freed ones in free order with their free cycles. In every cycle it
 checks that an address is ready whenever one has finished its delay, that
 the address is the one the model expects and has waited at least
-``free_delay`` cycles, and that no address is handed out twice. Single- and
-double-bit errors are forced onto the RAM read data, and the model drops
-the address of the slot it corrupted and expects that slot in ``err_o``.
-Each double-bit error may cost one hand-out cycle. Phases change the take
-and free rates, and a drain frees every address, waits out the delay and
-takes everything back, expecting ``num_cell`` less the lost addresses.
+``free_delay`` cycles, and that no address is handed out twice. Like the
+ingress, the bench takes whenever the model holds an address that has
+finished its delay, without looking at ``ready_o``. Single- and double-bit
+errors are forced onto the RAM read data, and the model drops the address
+of the slot it corrupted and expects that slot in ``err_o``. Up to four
+double-bit errors come between stretches of eight cycles without a take,
+and at least ten per size must fall inside runs of takes in every cycle,
+which is the case that emptied the four-entry buffer. Phases change the
+take and free rates (a third of them take in every cycle), and a drain
+frees every address, waits out the delay and takes everything back,
+expecting ``num_cell`` less the lost addresses.
 Soft resets and a hard reset come in mid-traffic.
 
 Synthesis

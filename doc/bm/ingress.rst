@@ -250,8 +250,11 @@ their cells, and the inputs restart in ``PH_SKIP``.
 **A reset in mid-traffic.** The queues, the credits and every state clear,
 and cells in flight are lost without an answer.
 
-**The free list empty.** It cannot be while the pools add up, as the free
-list chapter shows. The RTL asserts it.
+**The free list empty.** It cannot be while the pools add up and no word
+of the free FIFO has been lost, as the free list chapter shows, so the
+ingress takes an address without looking at ``free_ready_i``. The free list
+covers up to four lost words in a run of takes, but not pools that are full
+after a loss (see "Errors" in :doc:`freelist`). The RTL asserts it.
 
 Assertions
 ----------

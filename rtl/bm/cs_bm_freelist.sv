@@ -37,8 +37,13 @@ module cs_bm_freelist
   localparam int unsigned FIFO_LATENCY = 4;
   localparam int unsigned DELAY_STAGES = CFG.free_delay - FIFO_LATENCY;
 
-  // Four entries cover the loop from a take to the read that refills it
-  localparam int unsigned PREFETCH_DEPTH = 4;
+  // Four entries cover the loop from a take to the read that refills it, so
+  // the list can hand out an address in every cycle. A word lost to a
+  // double-bit error is never read into the buffer, and the ingress takes
+  // without looking at ready_o, so four more entries stand in for up to four
+  // lost words while takes come in every cycle. Each cycle without a take
+  // wins one back.
+  localparam int unsigned PREFETCH_DEPTH = 8;
   localparam int unsigned PREFETCH_PTR_W = $clog2(PREFETCH_DEPTH);
   localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
 

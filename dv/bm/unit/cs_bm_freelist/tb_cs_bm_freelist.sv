@@ -32,6 +32,7 @@ module tb_cs_bm_freelist;
   int   drains     [CONFIGS];
   int   soft_resets[CONFIGS];
   int   delay_hits [CONFIGS];
+  int   busy_losses[CONFIGS];
 
   initial begin
     clk = 1'b0;
@@ -52,7 +53,8 @@ module tb_cs_bm_freelist;
       .dbe_o        (dbes[0]),
       .drains_o     (drains[0]),
       .soft_resets_o(soft_resets[0]),
-      .delay_hits_o (delay_hits[0])
+      .delay_hits_o (delay_hits[0]),
+      .busy_losses_o(busy_losses[0])
   );
 
   tb_cs_bm_freelist_checker #(
@@ -69,7 +71,8 @@ module tb_cs_bm_freelist;
       .dbe_o        (dbes[1]),
       .drains_o     (drains[1]),
       .soft_resets_o(soft_resets[1]),
-      .delay_hits_o (delay_hits[1])
+      .delay_hits_o (delay_hits[1]),
+      .busy_losses_o(busy_losses[1])
   );
 
   // A reset in mid-traffic, and traffic from the first cycle after it
@@ -97,11 +100,12 @@ module tb_cs_bm_freelist;
     for (int i = 0; i < CONFIGS; i++) begin
       $display("config %0d: %0d takes, %0d frees, %0d corrected, %0d lost, %0d drains, ", i,
                takes[i], frees[i], sbes[i], dbes[i], drains[i],
-               "%0d soft resets, %0d hand-outs at exactly the delay, %0d errors", soft_resets[i],
-               delay_hits[i], errors[i]);
+               "%0d soft resets, %0d hand-outs at exactly the delay, ", soft_resets[i],
+               delay_hits[i], "%0d lost inside runs of takes, %0d errors", busy_losses[i],
+               errors[i]);
       total_errors += errors[i];
       if (takes[i] < CYCLES_PER_PHASE / 2 || sbes[i] < 10 || dbes[i] < 10 || drains[i] < 4
-          || soft_resets[i] < 1 || delay_hits[i] < 100) begin
+          || soft_resets[i] < 1 || delay_hits[i] < 100 || busy_losses[i] < 10) begin
         total_errors++;
         $error("config %0d: too little traffic checked", i);
       end

@@ -1,7 +1,9 @@
 // Random takes and frees on one cs_bm_freelist against a model of the list:
 // never-used addresses in order, freed ones in free order once their delay
 // has passed, none handed out twice, and the ones hit by a double-bit error
-// gone. Single- and double-bit errors are forced onto the RAM read data.
+// gone. Single- and double-bit errors are forced onto the RAM read data. Like
+// the ingress, the bench takes whenever the model holds an address that has
+// finished its delay, without looking at ready.
 module tb_cs_bm_freelist_checker
   import cs_bm_pkg::*;
 #(
@@ -18,11 +20,18 @@ module tb_cs_bm_freelist_checker
     output int   dbe_o,
     output int   drains_o,
     output int   soft_resets_o,
-    output int   delay_hits_o
+    output int   delay_hits_o,
+    output int   busy_losses_o
 );
 
   localparam int NUM_CELL = CFG.num_cell;
   localparam int DELAY = CFG.free_delay;
+
+  // The list covers four lost words while takes come in every cycle, and
+  // regains that margin in any four cycles without a take. We allow four
+  // losses between stretches of eight.
+  localparam int SPARE_LOSSES = 4;
+  localparam int REFILL_CYCLES = 8;
 
   typedef struct {
     int addr;
@@ -72,7 +81,9 @@ module tb_cs_bm_freelist_checker
   int     writes;
   int     lost_slots       [       $];
   int     sbe_expected;
-  int     holes_allowed;
+  int     losses_in_run;
+  int     idle_cycles;
+  int     busy_cycles;
   bit     draining;
   int     drain_stage;
   int     drain_left;
@@ -101,7 +112,9 @@ module tb_cs_bm_freelist_checker
     writes = 0;
     lost_slots.delete();
     draining = 0;
-    holes_allowed = 0;
+    losses_in_run = 0;
+    idle_cycles = 0;
+    busy_cycles = 0;
     drained.delete();
     lost_since_reset = 0;
   endtask
@@ -137,14 +150,8 @@ module tb_cs_bm_freelist_checker
       else sbe_expected--;
       sbe_o++;
     end
-    // A lost word leaves a hole in the reads, so each loss may cost one
-    // hand-out cycle.
     if (eligible() && !ready) begin
-      if (holes_allowed > 0) begin
-        holes_allowed--;
-      end else begin
-        fail("no address ready while one has finished its delay");
-      end
+      fail("no address ready while one has finished its delay");
     end
     if (ready) begin
       if (fresh_next < NUM_CELL) begin
@@ -191,7 +198,7 @@ module tb_cs_bm_freelist_checker
     // New rates now and then, and a full drain that takes every address back
     if (phase_left == 0 && !draining) begin
       phase_left = $urandom_range(50, 600);
-      take_percent = $urandom_range(10, 100);
+      take_percent = chance(30) ? 100 : $urandom_range(10, 100);
       free_percent = $urandom_range(10, 100);
       error_percent = chance(30) ? $urandom_range(2, 20) : 0;
       if (chance(15)) begin
@@ -221,9 +228,10 @@ module tb_cs_bm_freelist_checker
     end
 
     // Take while not draining, then take everything back at the end of a drain
-    if (ready && ((!draining && chance(take_percent)) || (draining && drain_stage == 2))) begin
+    if (eligible() && ((!draining && chance(take_percent)) || (draining && drain_stage == 2))) begin
       take   = 1'b1;
       chosen = int'(addr);
+      if (!ready) fail("address taken while none is ready");
       if (chosen >= NUM_CELL) begin
         fail($sformatf("address %0d out of range", chosen));
       end else if (in_use[chosen]) begin
@@ -261,13 +269,23 @@ module tb_cs_bm_freelist_checker
       else in_use_list.push_back(chosen);
     end
 
+    // Runs of takes in every cycle, and the pauses that end them
+    if (take) begin
+      idle_cycles = 0;
+      busy_cycles++;
+    end else begin
+      idle_cycles++;
+      busy_cycles = 0;
+    end
+    if (idle_cycles >= REFILL_CYCLES) losses_in_run = 0;
+
     // Errors on the word read in this cycle
     if (u_dut.pending_q[1] && chance(error_percent)) begin
       int first_bit;
       int second_bit;
       first_bit = $urandom_range(FREE_WORD_W - 1);
       flip_mask[first_bit] = 1'b1;
-      if (chance(50)) begin
+      if (chance(50) && losses_in_run < SPARE_LOSSES) begin
         do second_bit = $urandom_range(FREE_WORD_W - 1); while (second_bit == first_bit);
         flip_mask[second_bit] = 1'b1;
         slot = int'(u_dut.pending_slot_q[1]);
@@ -277,8 +295,9 @@ module tb_cs_bm_freelist_checker
         if (index < 0) fail($sformatf("read of slot %0d holds no waiting address", slot));
         else waiting.delete(index);
         lost_slots.push_back(slot);
-        holes_allowed++;
+        losses_in_run++;
         lost_since_reset++;
+        if (busy_cycles >= REFILL_CYCLES) busy_losses_o++;
       end else begin
         sbe_expected++;
       end
@@ -294,6 +313,7 @@ module tb_cs_bm_freelist_checker
     drains_o = 0;
     soft_resets_o = 0;
     delay_hits_o = 0;
+    busy_losses_o = 0;
     take = 1'b0;
     free_valid = 1'b0;
     free_addr = '0;
