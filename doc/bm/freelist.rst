@@ -30,7 +30,7 @@ Port              Dir   Meaning
 ``free_addr_i``         address.
 ``err_valid_o``,  out   A FIFO word had a double-bit error. ``err_o`` is
 ``err_o``               ``BERR_FREE_DBE`` with the FIFO slot in ``addr``
-                        and a count of 1.
+                        and every other field 0.
 ``sbe_o``         out   A FIFO word had a single-bit error, corrected.
 ================  ====  ==================================================
 

@@ -202,7 +202,7 @@ module cs_bm_freelist
       err_o.where     <= '0;
       err_o.prio      <= '0;
       err_o.addr      <= ADDR_W'(pending_slot_q[1]);
-      err_o.count     <= COUNT_W'(1);
+      err_o.count     <= '0;
     end
   end
 

@@ -132,8 +132,7 @@ module tb_cs_bm_freelist_checker
         fail("double-bit error reported without one injected");
       end else begin
         expected = lost_slots.pop_front();
-        if (err.code != BERR_FREE_DBE || int'(err.addr) != expected || err.count != COUNT_W'(1))
-        begin
+        if (err.code != BERR_FREE_DBE || int'(err.addr) != expected || err.count != '0) begin
           fail($sformatf(
                "error code %0d slot %0d count %0d, expected slot %0d",
                err.code,
