@@ -273,8 +273,7 @@ module cs_bm_account
   sum_t check_pool;
   logic check_free_reserved;
   sum_t check_cells;
-  logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0] min_table;
-  sum_t check_min;
+  sum_t check_reserved;
   sum_t check_headroom;
   sum_t check_credits;
 
@@ -342,8 +341,6 @@ module cs_bm_account
   logic                               take_free_match_input_q;
   logic                               take_free_match_q;
 
-  assign min_table = conf_i.min;
-
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < NUM_INPUT; i++) begin
       take_input_select_q[i] <= (take_i.input_idx == INPUT_W'(i));
@@ -368,23 +365,23 @@ module cs_bm_account
   );
 
   // Pool sizes of the sop, through the one-hot selects
-  logic [COUNT_W-1:0] take_min;
+  logic [COUNT_W-1:0] take_reserved;
   logic [COUNT_W-1:0] take_headroom;
   logic [COUNT_W-1:0] take_credits;
   logic               take_credit;
   logic               take_lossless;
 
   always_comb begin
-    take_min = '0;
+    take_reserved = '0;
     take_headroom = '0;
-    take_credits = '0;
-    take_credit = 1'b0;
+    take_credits  = '0;
+    take_credit   = 1'b0;
     take_lossless = 1'b0;
     for (int i = 0; i < NUM_INPUT; i++) begin
       if (take_input_select_q[i]) take_credit |= conf_i.credit_mode[i];
       for (int p = 0; p < NUM_PRIO; p++) begin
         if (take_select_q[i][p]) begin
-          take_min |= min_table[i][p];
+          take_reserved |= conf_i.reserved[i][p];
           take_headroom |= conf_i.headroom[i][p];
           take_credits |= conf_i.credits[i][p];
           take_lossless |= conf_i.lossless[i][p];
@@ -411,7 +408,7 @@ module cs_bm_account
   end
 
   assign check_pool = widen(pool_q);
-  assign check_min = widen(take_min);
+  assign check_reserved = widen(take_reserved);
   assign check_headroom = widen(take_headroom);
   assign check_credits = widen(take_credits);
   // The free of the record in flight leaves the reserved pool when it takes
@@ -452,7 +449,7 @@ module cs_bm_account
             ~check_forward.shared,
             ~check_hdr,
             ~check_forward.hdr,
-            ~check_min,
+            ~check_reserved,
             check_cells,
             minus_bit(check_free_reserved),
             sum_t'(5),
@@ -468,7 +465,7 @@ module cs_bm_account
             ~check_forward.shared,
             ~check_hdr,
             ~check_forward.hdr,
-            ~check_min,
+            ~check_reserved,
             minus_bit(check_free_reserved),
             sum_t'(5),
             '0,
@@ -486,7 +483,7 @@ module cs_bm_account
             ~check_forward.shared,
             ~check_hdr,
             ~check_forward.hdr,
-            ~check_min,
+            ~check_reserved,
             ~widen(conf_i.t_h),
             check_cells + sum_t'(6),
             minus_bit(check_forward.free_pool | check_free_reserved)
@@ -502,7 +499,7 @@ module cs_bm_account
             ~check_forward.shared,
             ~check_hdr,
             ~check_forward.hdr,
-            ~check_min,
+            ~check_reserved,
             ~widen(conf_i.t_h_n),
             check_cells + sum_t'(6),
             minus_bit(check_forward.free_in_shared | check_free_reserved)
@@ -514,7 +511,7 @@ module cs_bm_account
             check_forward.occ,
             ~check_shared,
             ~check_forward.shared,
-            ~check_min,
+            ~check_reserved,
             ~check_headroom,
             check_cells,
             minus_bit(check_forward.free_occ && !check_forward.free_shared),

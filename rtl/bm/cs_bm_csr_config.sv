@@ -82,8 +82,6 @@ module cs_bm_csr_config
   localparam logic [2:0] TABLE_XOFF = 3'd5;
   localparam logic [2:0] TABLE_XON = 3'd6;
 
-  typedef logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0] count_table_t;
-
   typedef enum logic [1:0] {
     APPLY_IDLE,
     APPLY_WALK,
@@ -128,11 +126,9 @@ module cs_bm_csr_config
   // not a register of the set.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [31:0] set_word(cs_bm_conf_t set, logic [10:0] offset);
-    logic         [       31:0] word;
-    logic         [INPUT_W-1:0] input_idx;
-    logic         [ PRIO_W-1:0] prio;
-    count_table_t               reserved;
-    reserved  = set.min;
+    logic [       31:0] word;
+    logic [INPUT_W-1:0] input_idx;
+    logic [ PRIO_W-1:0] prio;
     input_idx = offset[7:5];
     prio      = offset[4:2];
     word      = '0;
@@ -156,7 +152,7 @@ module cs_bm_csr_config
       endcase
     end else begin
       case (offset[10:8])
-        TABLE_MIN:      word = 32'(reserved[input_idx][prio]);
+        TABLE_MIN:      word = 32'(set.reserved[input_idx][prio]);
         TABLE_HEADROOM: word = 32'(set.headroom[input_idx][prio]);
         TABLE_CREDITS:  word = 32'(set.credits[input_idx][prio]);
         TABLE_XOFF:     word = 32'(set.xoff[input_idx][prio]);
@@ -177,9 +173,6 @@ module cs_bm_csr_config
   logic         [              2:0] write_slot;
   logic                             write_entry_live;
   logic         [             31:0] read_data_q;
-  count_table_t                     staged_min;
-  count_table_t                     active_min;
-  count_table_t                     min_written;
 
   apply_state_e                     state_q;
   logic         [      INPUT_W-1:0] walk_input_q;
@@ -207,23 +200,13 @@ module cs_bm_csr_config
   // Entry under the walk
   logic                             entry_credit;
   logic                             entry_lossless;
-  logic         [      COUNT_W-1:0] entry_min;
+  logic         [      COUNT_W-1:0] entry_reserved;
   logic         [      COUNT_W-1:0] entry_headroom;
   logic         [      COUNT_W-1:0] entry_credits;
   logic         [      COUNT_W-1:0] entry_xoff;
   logic         [      COUNT_W-1:0] entry_xon;
 
-  // Staged writes. The formatter takes min for a keyword, so the MIN table is
-  // read through copies and written under its escaped name.
-  assign staged_min = staged_q.min;
-  assign active_min = active_q.min;
-
-  always_comb begin
-    min_written = staged_min;
-    min_written[write_input][write_prio] =
-        COUNT_W'(merge_bytes(32'(staged_min[write_input][write_prio]), write_data_i, write_strb_i));
-  end
-
+  // Staged writes
   assign write_offset = write_addr_i[10:0];
   assign write_table = write_offset[10:8];
   assign write_input = write_offset[7:5];
@@ -284,7 +267,9 @@ module cs_bm_csr_config
       end else if (write_entry_live) begin
         case (write_table)
           TABLE_MIN: begin
-            staged_q.\min <= min_written;
+            staged_q.reserved[write_input][write_prio] <=
+                COUNT_W'(merge_bytes(32'(staged_q.reserved[write_input][write_prio]), write_data_i,
+                                     write_strb_i));
           end
           TABLE_HEADROOM: begin
             staged_q.headroom[write_input][write_prio] <=
@@ -326,7 +311,7 @@ module cs_bm_csr_config
   // Walk over the configured entries
   assign entry_credit   = staged_q.credit_mode[walk_input_q];
   assign entry_lossless = staged_q.lossless[walk_input_q][walk_prio_q];
-  assign entry_min      = staged_min[walk_input_q][walk_prio_q];
+  assign entry_reserved = staged_q.reserved[walk_input_q][walk_prio_q];
   assign entry_headroom = staged_q.headroom[walk_input_q][walk_prio_q];
   assign entry_credits  = staged_q.credits[walk_input_q][walk_prio_q];
   assign entry_xoff     = staged_q.xoff[walk_input_q][walk_prio_q];
@@ -377,7 +362,7 @@ module cs_bm_csr_config
       if (entry_credit) begin
         term_q <= TERM_W'(entry_credits);
       end else begin
-        term_q <= TERM_W'(entry_min) + (entry_lossless ? TERM_W'(entry_headroom) : '0);
+        term_q <= TERM_W'(entry_reserved) + (entry_lossless ? TERM_W'(entry_headroom) : '0);
       end
       term_credits_low_q <= entry_credit && entry_credits < COUNT_W'(MAX_PACKET_CELLS);
       term_xon_bad_q <= entry_xoff == '0 || entry_xon > entry_xoff;
@@ -412,7 +397,7 @@ module cs_bm_csr_config
     for (int i = 0; i < int'(NI); i++) begin
       changed[i] = staged_q.credit_mode[i] != active_q.credit_mode[i]
           || staged_q.lossless[i] != active_q.lossless[i]
-          || staged_min[i] != active_min[i]
+          || staged_q.reserved[i] != active_q.reserved[i]
           || staged_q.headroom[i] != active_q.headroom[i]
           || staged_q.credits[i] != active_q.credits[i];
     end
@@ -525,14 +510,12 @@ module cs_bm_csr_config
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic unconfigured_zero(cs_bm_conf_t set);
-    logic         zero;
-    count_table_t reserved;
-    reserved = set.min;
-    zero     = 1'b1;
+    logic zero;
+    zero = 1'b1;
     for (int i = 0; i < int'(NUM_INPUT_MAX); i++) begin
       for (int p = 0; p < int'(NUM_PRIO_MAX); p++) begin
         if (i >= int'(NI) || p >= int'(NP)) begin
-          zero = zero && set.lossless[i][p] == 1'b0 && reserved[i][p] == '0
+          zero = zero && set.lossless[i][p] == 1'b0 && set.reserved[i][p] == '0
               && set.headroom[i][p] == '0 && set.credits[i][p] == '0
               && set.xoff[i][p] == '0 && set.xon[i][p] == '0;
         end

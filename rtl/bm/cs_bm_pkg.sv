@@ -189,22 +189,22 @@ package cs_bm_pkg;
   // shared_size is derived at apply: the buffer less the inputs, FREE_DELAY
   // and every reserved, headroom and credit allocation.
   typedef struct packed {
-    logic [NUM_INPUT_MAX-1:0]                                   credit_mode;
-    logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0]                 lossless;
-    logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0]    min;
-    logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0]    headroom;
-    logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0]    credits;
-    logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0]    xoff;
-    logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0]    xon;
-    logic [COUNT_W-1:0]                                         shared_size;
-    logic [COUNT_W-1:0]                                         t_h;
-    logic [COUNT_W-1:0]                                         t_h_n;
-    logic [COUNT_W-1:0]                                         hyst_pool;
-    logic [COUNT_W-1:0]                                         hyst_input;
-    logic [COUNT_W-1:0]                                         headroom_min;
-    logic [QUANTA_W-1:0]                                        pause_quanta;
-    logic [REFRESH_W-1:0]                                       refresh_ns;
-    logic [NUM_PORT_MAX-1:0][QUANTUM_W-1:0]                     port_quantum_ns;
+    logic [NUM_INPUT_MAX-1:0]                                credit_mode;
+    logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0]              lossless;
+    logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0] reserved;
+    logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0] headroom;
+    logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0] credits;
+    logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0] xoff;
+    logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0] xon;
+    logic [COUNT_W-1:0]                                      shared_size;
+    logic [COUNT_W-1:0]                                      t_h;
+    logic [COUNT_W-1:0]                                      t_h_n;
+    logic [COUNT_W-1:0]                                      hyst_pool;
+    logic [COUNT_W-1:0]                                      hyst_input;
+    logic [COUNT_W-1:0]                                      headroom_min;
+    logic [QUANTA_W-1:0]                                     pause_quanta;
+    logic [REFRESH_W-1:0]                                    refresh_ns;
+    logic [NUM_PORT_MAX-1:0][QUANTUM_W-1:0]                  port_quantum_ns;
   } cs_bm_conf_t;
 
   // ---------------------------------------------------------------------------

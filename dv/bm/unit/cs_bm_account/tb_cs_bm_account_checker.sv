@@ -90,32 +90,29 @@ module tb_cs_bm_account_checker
       .xoff_o         (xoff)
   );
 
-  // The formatter reads a field named min as a keyword when it is indexed.
-  logic   [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0] min_table;
-
   // Model state after each of the last cycles, newest first. The unit's
   // counters show the state after the cycle before last.
-  state_t                                                    state;
-  state_t                                                    history      [ $];
-  bit                                                        xoff_model   [NI] [NQ];
-  int                                                        cycle;
-  int                                                        quiet;
-  op_e                                                       next_op;
-  int                                                        next_input;
-  int                                                        next_prio;
-  int                                                        next_cells;
-  int                                                        next_release;
-  op_e                                                       after_op;
-  int                                                        after_input;
-  int                                                        after_prio;
-  int                                                        after_cells;
-  op_e                                                       last_op;
-  int                                                        last_input;
-  int                                                        last_prio;
-  int                                                        op_percent;
-  int                                                        free_percent;
-  int                                                        big_percent;
-  int                                                        phase_left;
+  state_t state;
+  state_t history      [ $];
+  bit     xoff_model   [NI] [NQ];
+  int     cycle;
+  int     quiet;
+  op_e    next_op;
+  int     next_input;
+  int     next_prio;
+  int     next_cells;
+  int     next_release;
+  op_e    after_op;
+  int     after_input;
+  int     after_prio;
+  int     after_cells;
+  op_e    last_op;
+  int     last_input;
+  int     last_prio;
+  int     op_percent;
+  int     free_percent;
+  int     big_percent;
+  int     phase_left;
 
   function automatic bit chance(int unsigned percent);
     return $urandom_range(99) < percent;
@@ -150,7 +147,6 @@ module tb_cs_bm_account_checker
   task automatic random_conf();
     int shared_size;
     conf = '0;
-    min_table = '0;
     conf.t_h = COUNT_W'($urandom_range(0, TH_MAX));
     conf.t_h_n = COUNT_W'($urandom_range(0, THN_MAX));
     conf.hyst_pool = COUNT_W'($urandom_range(0, int'(conf.t_h)));
@@ -163,14 +159,13 @@ module tb_cs_bm_account_checker
       conf.credit_mode[i] = chance(30);
       for (int p = 0; p < NQ; p++) begin
         conf.lossless[i][p] = chance(50);
-        min_table[i][p] = COUNT_W'($urandom_range(0, MIN_MAX));
+        conf.reserved[i][p] = COUNT_W'($urandom_range(0, MIN_MAX));
         conf.headroom[i][p] = COUNT_W'($urandom_range(0, HEADROOM_MAX));
         conf.credits[i][p] = COUNT_W'($urandom_range(2, CREDITS_MAX));
         conf.xoff[i][p] = COUNT_W'($urandom_range(1, 15));
         conf.xon[i][p] = COUNT_W'($urandom_range(0, int'(conf.xoff[i][p])));
       end
     end
-    conf.min = min_table;
   endtask
 
   // Admission of n cells of (i,p): the model's decision, and the counters
@@ -188,14 +183,14 @@ module tb_cs_bm_account_checker
       return;
     end
     reserved = state.occ[i][p] - state.shared[i][p] - state.hdr[i][p];
-    take_reserved = int'(min_table[i][p]) - reserved;
+    take_reserved = int'(conf.reserved[i][p]) - reserved;
     if (take_reserved > n) take_reserved = n;
     if (take_reserved < 0) take_reserved = 0;
     rest  = n - take_reserved;
     admit = 1;
     kind  = IEV_ADMIT;
     if (rest == 0) begin
-      if (reserved + n == int'(min_table[i][p])) cover_o[COV_RESERVED_FULL]++;
+      if (reserved + n == int'(conf.reserved[i][p])) cover_o[COV_RESERVED_FULL]++;
       state.occ[i][p] += n;
     end else if (state.pool + rest <= int'(conf.t_h)
                  && state.in_shared[i] + rest <= int'(conf.t_h_n)) begin

@@ -186,39 +186,36 @@ module tb_cs_bm_ingress_checker
   // Bench state
   // ---------------------------------------------------------------------------
 
-  // The formatter reads a field named min as a keyword when it is indexed.
-  logic         [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0] min_table;
-
-  int                                                              cycle;
-  int                                                              credits          [NI];
-  cs_bm_cell_t                                                     pending_cells    [NI]  [ $];
-  sent_t                                                           sent             [NI]  [ $];
-  input_model_t                                                    model            [NI];
-  int                                                              occ_model        [NI]  [NQ];
-  int                                                              shared_model     [NI]  [NQ];
-  int                                                              hdr_model        [NI]  [NQ];
-  int                                                              in_shared_model  [NI];
-  int                                                              pool_model;
-  free_event_t                                                     free_events      [ $];
-  int                                                              next_model_cycle;
-  bit                                                              follow_pending;
-  int                                                              follow_cycle;
-  int                                                              follow_input;
-  int                                                              follow_prio;
-  int                                                              follow_cells;
-  bit                                                              enable_history   [int] [NI];
-  int                                                              in_use_since     [int];
-  int                                                              freed_at         [int];
-  queued_t                                                         queued           [ $];
-  int                                                              soft_reset_at;
-  int                                                              last_take;
-  int                                                              init_low_at;
-  bit                                                              conf_pending;
-  int                                                              init_left;
-  int                                                              send_percent     [NI];
-  int                                                              free_percent;
-  int                                                              bad_percent;
-  int                                                              phase_left;
+  int           cycle;
+  int           credits          [NI];
+  cs_bm_cell_t  pending_cells    [NI]  [ $];
+  sent_t        sent             [NI]  [ $];
+  input_model_t model            [NI];
+  int           occ_model        [NI]  [NQ];
+  int           shared_model     [NI]  [NQ];
+  int           hdr_model        [NI]  [NQ];
+  int           in_shared_model  [NI];
+  int           pool_model;
+  free_event_t  free_events      [ $];
+  int           next_model_cycle;
+  bit           follow_pending;
+  int           follow_cycle;
+  int           follow_input;
+  int           follow_prio;
+  int           follow_cells;
+  bit           enable_history   [int] [NI];
+  int           in_use_since     [int];
+  int           freed_at         [int];
+  queued_t      queued           [ $];
+  int           soft_reset_at;
+  int           last_take;
+  int           init_low_at;
+  bit           conf_pending;
+  int           init_left;
+  int           send_percent     [NI];
+  int           free_percent;
+  int           bad_percent;
+  int           phase_left;
 
   function automatic bit chance(int unsigned percent);
     return $urandom_range(99) < percent;
@@ -238,37 +235,35 @@ module tb_cs_bm_ingress_checker
     int used;
     int input_sum;
     budget = CFG.num_cell - NI - DELAY;
-    conf = '0;
-    min_table = '0;
-    used = 0;
+    conf   = '0;
+    used   = 0;
     for (int i = 0; i < NI; i++) begin
       conf.credit_mode[i] = chance(30);
       input_sum = 0;
       for (int p = 0; p < NQ; p++) begin
         conf.lossless[i][p] = chance(50);
-        min_table[i][p] = COUNT_W'($urandom_range(0, 3));
+        conf.reserved[i][p] = COUNT_W'($urandom_range(0, 3));
         conf.headroom[i][p] = COUNT_W'($urandom_range(0, 2 * MAX_CELLS));
         conf.credits[i][p] = COUNT_W'($urandom_range(MAX_CELLS, 2 * MAX_CELLS));
         conf.xoff[i][p] = COUNT_W'(8);
         conf.xon[i][p] = COUNT_W'(4);
         if (conf.credit_mode[i]) input_sum += int'(conf.credits[i][p]);
         else
-          input_sum += int'(min_table[i][p]) + (conf.lossless[i][p] ?
+          input_sum += int'(conf.reserved[i][p]) + (conf.lossless[i][p] ?
             int'(conf.headroom[i][p]) : 0);
       end
       // An input that does not fit gets no pools of its own
       if (used + input_sum > budget * 3 / 4) begin
         for (int p = 0; p < NQ; p++) begin
-          min_table[i][p] = '0;
+          conf.reserved[i][p] = '0;
           conf.headroom[i][p] = '0;
-          conf.credits[i][p] = COUNT_W'(MAX_CELLS);
+          conf.credits[i][p]  = COUNT_W'(MAX_CELLS);
         end
         conf.credit_mode[i] = 1'b0;
         input_sum = 0;
       end
       used += input_sum;
     end
-    conf.min = min_table;
     conf.shared_size = COUNT_W'(budget - used);
     conf.t_h = COUNT_W'($urandom_range(0, budget - used));
     conf.t_h_n = COUNT_W'($urandom_range(0, int'(conf.t_h)));
@@ -386,7 +381,7 @@ module tb_cs_bm_ingress_checker
       return IEV_ADMIT;
     end
     reserved = occ_model[i][p] - shared_model[i][p] - hdr_model[i][p];
-    take_reserved = int'(min_table[i][p]) - reserved;
+    take_reserved = int'(conf.reserved[i][p]) - reserved;
     if (take_reserved > n) take_reserved = n;
     rest = n - take_reserved;
     if (rest == 0) begin
