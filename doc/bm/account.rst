@@ -238,6 +238,6 @@ Synthesis
 ---------
 
 Alone at the default size and the slow corner, with 0.5 ns of delay on
-every port, the unit meets 400 MHz with +19.6 ps to spare (22,520 cells,
+every port, the unit meets 400 MHz with +79.6 ps to spare (22,578 cells,
 3,361 flops). The figures of the group and how they were taken are in
 :doc:`ingress` ("Synthesis").

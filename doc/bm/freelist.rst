@@ -181,6 +181,6 @@ Synthesis
 ---------
 
 Alone at the default size and the slow corner, with 0.5 ns of delay on
-every port, the unit meets 400 MHz with +898.2 ps to spare (2,104 cells,
-354 flops and the FIFO in 64 register-file macros). The figures of the
+every port, the unit meets 400 MHz with +820.2 ps to spare (2,342 cells,
+409 flops and the FIFO in 64 register-file macros). The figures of the
 group and how they were taken are in :doc:`ingress` ("Synthesis").

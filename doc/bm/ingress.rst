@@ -304,14 +304,15 @@ the path from a free at the input through the accounting's free split
 (32,832 cells, 5,262 flops, 64 register-file macros, 22,421 um2). The worst
 path inside the group has +109.1 ps, from the record in flight through the
 admission decision into the ingress's packet state. Alone, with the same
-constraints on every port, the units have:
+constraints on every port (``make synth BLOCK=bm SYNTH_TOP=cs_bm_account``
+and so on), the units have:
 
 =================  ==========  ======  =====  ======  ===========
 Unit               Slack (ps)  Cells   Flops  Macros  Area (um2)
 =================  ==========  ======  =====  ======  ===========
-cs_bm_account      +19.6       22,520  3,361  0       3,528
-cs_bm_ingress      +173.6      5,977   1,550  0       867
-cs_bm_freelist     +898.2      2,104   354    64      17,908
+cs_bm_account      +79.6       22,578  3,361  0       3,538
+cs_bm_ingress      +166.1      5,963   1,549  0       865
+cs_bm_freelist     +820.2      2,342   409    64      17,939
 =================  ==========  ======  =====  ======  ===========
 
 The first version missed by 129 ps in the group. The sums of the
