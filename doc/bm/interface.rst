@@ -493,7 +493,8 @@ the occupancy of their inputs, so a soft reset is the way back. Its
 In a log entry of an input error (``BERR_HEADROOM``, ``BERR_CREDIT``,
 ``BERR_MALFORMED``), ``LOG_INFO[14:12]`` is the priority field of the cell
 that caused it and ``LOG_DATA`` is 0. In a ``BERR_FREE_DBE`` entry the input
-or port field and the priority are 0 and ``LOG_DATA[12:0]`` is the slot. The log
+or port field, the priority and ``LOG_DATA[29:16]`` are 0 and
+``LOG_DATA[12:0]`` is the slot. The log
 holds ``CFG.log_depth`` (16) entries. An error that finds it full is
 counted in ``LOG_DROPPED`` and sets ``IRQ_STATUS[1]``. ``IRQ_STATUS[0]`` is
 set at every logged error. ``irq_o`` is high while any enabled
