@@ -27,6 +27,9 @@ module tb_cs_bm_queue_env
   localparam int LINK_BANKS = (NC + TILE_WORDS - 1) / TILE_WORDS;
   localparam int APPEND_LAG = 2;
   localparam int START_LATENCY = 4;
+  // A queue released by t_ns reaching its pause's end, or by a frame, takes
+  // part in the choice of every sop on deq from this many cycles later
+  localparam int RELEASE_LATENCY = 4;
   localparam int MAX_BAD_LOG = 10;
 
   // Device under test
@@ -146,6 +149,9 @@ module tb_cs_bm_queue_env
   longint                 pause_cycle     [NP*NQ]   [$];
   longint unsigned        pause_end       [NP*NQ]   [$];
   int                     t_jump_rate;
+  int                     t_step;
+  longint unsigned        t_seen          [    8];
+  int                     release_probes;
 
   // Checks and figures
   bit                     strict_check;
@@ -321,7 +327,9 @@ module tb_cs_bm_queue_env
     end
 
     if (t_jump_rate != 0 && $urandom_range(999) < t_jump_rate) t_ns += 64'd100_000;
+    else if (t_step >= 0) t_ns += 64'(t_step);
     else t_ns += 64'($urandom_range(3));
+    t_seen[cycle%8] = t_ns;
 
     pfc_rx_valid = '0;
     pfc_rx = '0;
@@ -375,13 +383,25 @@ module tb_cs_bm_queue_env
     end
   endfunction
 
+  // Released for certain by the sop in cycle d: no frame since d - 4, and the
+  // newest one ended by t_ns of cycle d - 4
+  function automatic bit surely_unpaused(input int q);
+    int last;
+    last = pause_cycle[q].size() - 1;
+    if (last < 0) return 1'b1;
+    if (pause_cycle[q][last] > cycle - RELEASE_LATENCY) return 1'b0;
+    return pause_end[q][last] <= t_seen[(cycle-RELEASE_LATENCY)%8];
+  endfunction
+
   // A higher queue whose head was appended two or more cycles before the
-  // sop was visible when the sop was chosen.
+  // sop was visible when the sop was chosen, unless a pause may still have
+  // held it.
   function automatic void check_strict(input int port, input int prio);
     for (int r = prio + 1; r < NQ; r++) begin
       int q;
       q = queue_index(port, r);
-      if (!frozen[q] && queue_model[q].size() != 0 && queue_model[q][0].append_cycle <= cycle - 2) begin
+      if (frozen[q] || queue_model[q].size() == 0 || !surely_unpaused(q)) continue;
+      if (queue_model[q][0].append_cycle <= cycle - 2) begin
         fail($sformatf(
              "port %0d started priority %0d over priority %0d appended in cycle %0d",
              port,
@@ -689,10 +709,9 @@ module tb_cs_bm_queue_env
 
   task automatic phase_pause();
     for (int p = 0; p < NP; p++) quantum[p] = (p == 1) ? 8'd0 : 8'($urandom_range(255, 1));
-    // t_ns crosses a multiple of 2^32 on the way, where the pause timers
-    // take the step from both halves
+    // t_ns crosses a multiple of 2^32 on the way, where the step of the
+    // pause timers borrows from the upper bits
     t_ns = {t_ns[T_W-1:32] + 32'd1, 32'hfff0_0000};
-    strict_check = 1'b0;
     pause_on = 1'b1;
     pause_rate = 40;
     t_jump_rate = 2;
@@ -706,7 +725,78 @@ module tb_cs_bm_queue_env
     // Every pause ends
     t_ns += 64'd20_000_000;
     drain("pause", 20000);
-    strict_check = 1'b1;
+  endtask
+
+  // One cycle that may carry a frame for the top queue of a port (quanta 0
+  // or more) and the single cell of a packet to that port (prio 0 or more).
+  // The cell is taken in this cycle and its packet appended APPEND_LAG cycles
+  // later.
+  task automatic release_step(input int port, input int prio, input int quanta);
+    if (prio >= 0) begin
+      ingress_input = port % NI;
+      port_mask = 1 << port;
+      ingress_on = 1'b1;
+      building[ingress_input] = new_packet(ingress_input);
+      building[ingress_input].prio = prio;
+      building[ingress_input].length = CELL_BYTES;
+      building[ingress_input].cells = 1;
+      building[ingress_input].bad = 1'b0;
+    end
+    @(negedge clk_i);
+    cycle++;
+    drive();
+    if (quanta >= 0) begin
+      pfc_rx_valid[port] = 1'b1;
+      pfc_rx[port].class_enable = NUM_PRIO_MAX'(1) << (NQ - 1);
+      pfc_rx[port].pause_time[NQ-1] = QUANTA_W'(quanta);
+      record_pause(port, NQ - 1, quanta);
+    end
+    #1;
+    observe();
+    if (prio >= 0) begin
+      if (building[ingress_input] != null) fail("release: a cell was not taken at once");
+      ingress_on = 1'b0;
+    end
+  endtask
+
+  // The top queue of a port is paused and a packet waits in it. A packet of
+  // the bottom queue is appended so that the idle port would start it
+  // offset cycles after the pause ends, by its time running out or by a
+  // frame with a time of 0. From RELEASE_LATENCY cycles on, the top packet
+  // must go first.
+  task automatic phase_release();
+    int     ports         [$];
+    longint frame_cycle;
+    longint release_cycle;
+    longint cell_cycle;
+    ports.push_back(0);
+    if (NP > 1) ports.push_back(NP - 1);
+    for (int p = 0; p < NP; p++) quantum[p] = 8'd1;
+    t_step = 1;
+    ingress_rate = 100;
+    run(4);
+    foreach (ports[k]) begin
+      for (int by_frame = 0; by_frame < 2; by_frame++) begin
+        for (int offset = -2; offset <= RELEASE_LATENCY + 2; offset++) begin
+          // With 1 ns a cycle and 1 ns a quantum, a time of 40 runs out 40
+          // cycles after its frame
+          release_step(ports[k], -1, by_frame ? 1000 : 40);
+          frame_cycle = cycle;
+          release_step(ports[k], NQ - 1, -1);
+          release_cycle = frame_cycle + 40;
+          cell_cycle = release_cycle + offset - START_LATENCY - APPEND_LAG;
+          while (cycle < release_cycle + RELEASE_LATENCY + 2) begin
+            release_step(ports[k], (cycle + 1 == cell_cycle) ? 0 : -1,
+                         (by_frame && cycle + 1 == release_cycle) ? 0 : -1);
+          end
+          release_probes++;
+          drain("release", 2000);
+        end
+      end
+    end
+    t_step = -1;
+    ingress_input = -1;
+    port_mask = (1 << NP) - 1;
   endtask
 
   // Plant one error in a word that a waiting packet will be read from. The
@@ -922,6 +1012,9 @@ module tb_cs_bm_queue_env
     pause_on = 1'b0;
     pause_rate = 0;
     t_jump_rate = 0;
+    t_step = -1;
+    release_probes = 0;
+    foreach (t_seen[k]) t_seen[k] = '0;
     strict_check = 1'b1;
     latency_check = 1'b0;
     latency_max = 0;
@@ -962,6 +1055,7 @@ module tb_cs_bm_queue_env
     phase_latency();
     phase_random();
     phase_pause();
+    phase_release();
     if (INJECT) phase_errors();
     phase_soft_reset();
     if (MEASURE) phase_throughput();
@@ -974,6 +1068,7 @@ module tb_cs_bm_queue_env
              latency_count);
     $display("%s: %0d link reads forwarded, %0d appends taken into a walk, %0d reselects", NAME,
              forwarded_reads, captured_appends.sum(), reselects);
+    $display("%s: %0d pause releases probed", NAME, release_probes);
     $display("%s: planted link SBE %0d, link DBE %0d, packet SBE %0d, packet DBE %0d", NAME,
              injected[0], injected[1], injected[2], injected[3]);
     $display("%s: %0d queues frozen, SBE seen %0d and %0d, at least %0d and %0d expected", NAME,
