@@ -82,24 +82,34 @@ zero, since t_ns never goes back.
 Cycle  Work
 =====  =====================================================================
 c      frame in
-c+1    frame registered; the queue is paused from here if its time and the
-       port's quantum are nonzero
+c+1    frame registered; from here to c+3 the newest frame decides, so the
+       queue is paused if its time and the port's quantum are nonzero, and
+       released otherwise
 c+2    the time times the low and the high half of the quantum
 c+3    the two products added
 c+4    the timer holds the product, end - t(c), and counts down from here
 =====  =====================================================================
 
-The time step comes from two registers of t_ns and is subtracted in two
-halves, the low 32 bits first and the high halves compared in the next
-cycle, so the timer in cycle x holds end - t(x-4). A step of 2^24 ns or more
-is clipped, since it ends every pause. A queue is therefore released four
-cycles after the first cycle in which t_ns is at or above its end. A later
-frame for the same queue replaces the timer, and a time of 0 releases it in
-c+4.
+The time steps come from three registers of t_ns. Only the low 24 bits are
+subtracted, and the upper 40 bits are compared for equal, or one apart when
+the subtraction borrows, which keeps each step to one cycle. A step of 2^24
+ns or more is clipped, since it ends every pause. The timer in cycle x holds
+end - t(x-4), and the queue stays paused while the timer holds more than
+t(x-2) - t(x-4), or in c+3 while the product is more than t(c+1) - t(c). The
+compare thus looks one step past the count, and a queue whose pause runs out is released three cycles after the first cycle e in
+which t_ns is at or above its end. A packet may start from it on deq in e+4.
+Each port keeps its own copies of the steps, and each timer its own copy of
+the quantum, for the fan-out.
 
-A transfer in cycle c stops packets from starting on deq in c+2 and later,
-because the sop step for c+2 is in c+1 and sees the hold. A packet that
-started before goes on to its eop.
+For example, a frame in cycle 100 at t_ns 5,000 with 40 quanta of 1 ns ends
+at 5,040. If t_ns is 5,040 first in cycle 140, the scheduler sees the queue
+released in cycle 143 and its packet can leave on deq in 144.
+
+A later frame for the same queue replaces the timer. A transfer in cycle c
+stops packets from starting on deq in c+2 and later, because the sop step
+for c+2 is in c+1 and sees the frame's own register. In the same way a frame
+with a time of 0 in cycle c lets packets start on deq from c+2. A packet that
+started before a pause goes on to its eop.
 
 Rates and latency
 -----------------
@@ -128,10 +138,11 @@ appended in cycle a in cycle a+4.
 Choices the interface leaves open
 ---------------------------------
 
-* A queue is released for the scheduler four cycles after t_ns reaches its
-  end, and a frame with a time of 0 in cycle c, with no other frame for the
-  queue in the three cycles before, lets a packet start on deq from c+5. A pause never ends early, so no packet starts while t_ns is
-  below its end.
+* A queue whose pause runs out may start a packet on deq four cycles after
+  the first cycle in which t_ns is at or above its end. A pause never ends
+  early, so no packet starts while t_ns is below its end.
+* A frame with a time of 0 releases its queues at once, and a packet may
+  start from them on deq two cycles after the frame, as a pause takes hold.
 * A frame for a port whose quantum is 0 pauses nothing.
 * A packet appended to a higher queue in the cycle of a lower packet's sop
   step does not stop that sop, because the queue counts are registered.
