@@ -5,6 +5,9 @@ rtl/cs_secded_dec.sv
 rtl/cs_credit_fifo.sv
 rtl/cs_ram_1r1w.sv
 rtl/bm/cs_bm_freelist.sv
+rtl/bm/cs_bm_account_pkg.sv
+rtl/bm/cs_bm_account_decide.sv
+rtl/bm/cs_bm_account_xoff.sv
 rtl/bm/cs_bm_account.sv
 rtl/bm/cs_bm_ingress.sv
 rtl/bm/cs_bm_queue.sv

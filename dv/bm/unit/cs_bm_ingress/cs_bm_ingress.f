@@ -5,6 +5,9 @@ rtl/cs_credit_fifo.sv
 rtl/cs_ram_1r1w.sv
 rtl/sim/fakeregfile_128x64.sv
 rtl/bm/cs_bm_freelist.sv
+rtl/bm/cs_bm_account_pkg.sv
+rtl/bm/cs_bm_account_decide.sv
+rtl/bm/cs_bm_account_xoff.sv
 rtl/bm/cs_bm_account.sv
 rtl/bm/cs_bm_ingress.sv
 dv/bm/unit/cs_bm_ingress/tb_cs_bm_ingress_checker.sv
