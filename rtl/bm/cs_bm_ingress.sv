@@ -4,9 +4,11 @@
 // a sop, a stored cell gets its address and writes its link, and the answer,
 // the append and the events are registered. Stage 1 does not wait for the
 // decision on a packet's sop: it prepares the outcome of a cell for a stored
-// and for a dropped packet, and stage 2 picks one.
+// and for a dropped packet, and stage 2 picks one. The queues and the arbiter
+// of stage 0 are in cs_bm_ingress_arb.
 module cs_bm_ingress
   import cs_bm_pkg::*;
+  import cs_bm_ingress_pkg::*;
 #(
     parameter cs_bm_cfg_t CFG = BM_CFG_DEFAULT,
     parameter type cell_t = cs_bm_cell_t,
@@ -59,42 +61,7 @@ module cs_bm_ingress
   localparam int unsigned NUM_INPUT = CFG.num_input;
   localparam int unsigned DEPTH = CFG.in_depth;
   localparam int unsigned INPUT_IDX_W = (NUM_INPUT > 1) ? $clog2(NUM_INPUT) : 1;
-  localparam int unsigned CREDIT_W = $clog2(DEPTH + 1);
   localparam int unsigned LOAD_W = $clog2(NUM_INPUT + 1);
-
-  typedef enum logic [1:0] {
-    PH_IDLE,
-    PH_SKIP,
-    PH_PACKET
-  } phase_e;
-
-  typedef enum logic [1:0] {
-    ACT_DISCARD,
-    ACT_STORE,
-    ACT_ADMIT
-  } action_e;
-
-  // Outcome of one cell. For ACT_ADMIT the malformed kind, the append and the
-  // release hold only if the sop is admitted, and the release is the rest of a
-  // packet cut at its own sop, which goes to the accounting a cycle later.
-  typedef struct packed {
-    action_e            action;
-    cs_bm_iev_e         event_kind;
-    cs_bm_malformed_e   malformed;
-    logic               credit_back;
-    logic               append;
-    logic               bad;
-    logic [CELLS_W-1:0] append_cells;
-    logic               release_rest;
-    logic [CELLS_W-1:0] release_cells;
-  } outcome_t;
-
-  typedef struct packed {
-    phase_e phase;
-    logic   skip_credit;
-    logic   start;
-    logic   advance;
-  } next_t;
 
   typedef struct packed {
     logic              sop;
@@ -129,87 +96,38 @@ module cs_bm_ingress
   // Stage 0: queues, credits and the arbiter
   // ---------------------------------------------------------------------------
 
-  cell_t        [  NUM_INPUT-1:0]               head;
-  logic         [  NUM_INPUT-1:0]               empty;
-  logic         [  NUM_INPUT-1:0]               full;
-  logic         [  NUM_INPUT-1:0][CREDIT_W-1:0] stored;
-  logic         [  NUM_INPUT-1:0]               pop;
-  logic                                         take;
-  logic         [INPUT_IDX_W-1:0]               winner;
-  logic         [INPUT_IDX_W-1:0]               round_robin_q;
-  logic                                         bubble_q;
-  logic                                         loaded_q;
-  cell_fields_t                                 head_fields;
-  logic         [    CELLS_W-1:0]               head_cells;
+  logic                           take;
+  logic         [    INPUT_W-1:0] winner;
+  logic         [INPUT_IDX_W-1:0] winner_idx;
+  cell_t                          head;
+  logic                           loaded_q;
+  cell_fields_t                   head_fields;
+  logic         [    CELLS_W-1:0] head_cells;
 
-  for (genvar i = 0; i < NUM_INPUT; i++) begin : g_queue
-    logic                granted_q;
-    logic [CREDIT_W-1:0] owed_q;
-    logic                credit_q;
-    logic [  CREDIT_W:0] available;
-    logic                grant_now;
+  cs_bm_ingress_arb #(
+      .CFG   (CFG),
+      .cell_t(cell_t)
+  ) u_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .soft_reset_i (soft_reset_i),
+      .init_done_i  (init_done_i),
+      .loaded_i     (loaded_q),
+      .cell_valid_i (cell_valid_i),
+      .cell_i       (cell_i),
+      .cell_credit_o(cell_credit_o),
+      .take_o       (take),
+      .winner_o     (winner),
+      .head_o       (head)
+  );
 
-    cs_credit_fifo #(
-        .T    (cell_t),
-        .DEPTH(DEPTH)
-    ) u_queue (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (cell_valid_i[i]),
-        .data_i (cell_i[i]),
-        .full_o (full[i]),
-        .pop_i  (pop[i]),
-        .data_o (head[i]),
-        .empty_o(empty[i]),
-        .count_o(stored[i])
-    );
-
-    // The first cycle with init_done high grants the whole queue, once after
-    // reset. A soft reset keeps the queue and every credit.
-    assign grant_now = !granted_q && init_done_i;
-    assign available = (CREDIT_W + 1)'(owed_q) + (CREDIT_W + 1)'(pop[i])
-        + (grant_now ? (CREDIT_W + 1)'(DEPTH) : '0);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        granted_q <= 1'b0;
-        owed_q    <= '0;
-        credit_q  <= 1'b0;
-      end else begin
-        granted_q <= granted_q || init_done_i;
-        owed_q    <= CREDIT_W'(available - (CREDIT_W + 1)'(available != '0));
-        credit_q  <= (available != '0);
-      end
-    end
-
-    assign cell_credit_o[i] = credit_q;
-  end
-
-  // Round robin from the input after the last one taken
-  always_comb begin
-    winner = round_robin_q;
-    for (int offset = NUM_INPUT - 1; offset >= 0; offset--) begin
-      logic [INPUT_IDX_W-1:0] candidate;
-      candidate = INPUT_IDX_W'((int'(round_robin_q) + offset) % NUM_INPUT);
-      if (!empty[candidate]) begin
-        winner = candidate;
-      end
-    end
-  end
-
-  assign take = init_done_i && !soft_reset_i && loaded_q && !bubble_q && (empty != '1);
-
-  always_comb begin
-    pop = '0;
-    pop[winner] = take;
-  end
-
+  assign winner_idx = input_index(winner);
   assign head_cells = cells_of(head_fields.length);
-  assign head_fields.sop = head[winner].sop;
-  assign head_fields.eop = head[winner].eop;
-  assign head_fields.prio = head[winner].prio;
-  assign head_fields.port = head[winner].port;
-  assign head_fields.length = head[winner].length;
+  assign head_fields.sop = head.sop;
+  assign head_fields.eop = head.eop;
+  assign head_fields.prio = head.prio;
+  assign head_fields.port = head.port;
+  assign head_fields.length = head.length;
 
   // Stage 1 register
   logic                       stage1_valid_q;
@@ -220,24 +138,14 @@ module cs_bm_ingress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage1_valid_q <= 1'b0;
-      round_robin_q  <= '0;
-      bubble_q       <= 1'b0;
     end else begin
       stage1_valid_q <= take;
-      if (take) begin
-        round_robin_q <= (int'(winner) == NUM_INPUT - 1) ? '0 : winner + 1'b1;
-      end
-      // A sop with eop and more than one cell is admitted and cut in one
-      // cell. Its release needs an operation slot of its own, so the next
-      // cycle takes nothing.
-      bubble_q <= take && head_fields.sop && head_fields.eop
-          && (head_fields.length > LEN_W'(CELL_BYTES)) && !soft_reset_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      stage1_input_q <= INPUT_W'(winner);
+      stage1_input_q <= winner;
       stage1_cell_q  <= head_fields;
       stage1_cells_q <= head_cells;
     end
@@ -264,6 +172,7 @@ module cs_bm_ingress
   logic         [    CELLS_W-1:0] cells1;
   phase_e                         phase1;
   logic         [    CELLS_W-1:0] packet_cells1;
+  logic         [     PRIO_W-1:0] packet_prio1;
   logic         [    CELLS_W-1:0] seen1;
   logic         [    CELLS_W-1:0] position1;
   logic                           beyond1;
@@ -283,129 +192,10 @@ module cs_bm_ingress
   assign cells1 = stage1_cells_q;
   assign phase1 = phase_q[in1];
   assign packet_cells1 = packet_cells_q[in1];
+  assign packet_prio1 = packet_prio_q[in1];
   assign seen1 = seen_q[in1];
   assign position1 = seen1 + 1'b1;
   assign beyond1 = (seen1 >= packet_cells1);
-
-  // A cell between packets, or skipped up to the next sop
-  function automatic void between_packets(
-      input logic sop, input logic eop, input logic enable, input logic bad_length,
-      input logic bad_index, input logic [CELLS_W-1:0] cells, input logic skipping,
-      input logic skip_credit, output outcome_t outcome, output next_t next);
-    outcome = '0;
-    outcome.action = ACT_DISCARD;
-    outcome.event_kind = IEV_NONE;
-    outcome.malformed = MAL_NONE;
-    next = '0;
-    next.phase = PH_IDLE;
-    if (sop) begin
-      if (!enable) begin
-        outcome.event_kind = IEV_DISABLED;
-      end else if (bad_length || bad_index) begin
-        // The length cannot be trusted, so neither can the eop that would end
-        // the packet: skip to the next sop, eop or not.
-        outcome.event_kind = IEV_MALFORMED;
-        outcome.malformed = bad_length ? MAL_LENGTH : MAL_INDEX;
-        outcome.credit_back = 1'b1;
-        next.phase = PH_SKIP;
-        next.skip_credit = 1'b1;
-      end else begin
-        outcome.action = ACT_ADMIT;
-        outcome.append = eop || (cells == CELLS_W'(1));
-        outcome.bad = !(eop && (cells == CELLS_W'(1)));
-        outcome.append_cells = CELLS_W'(1);
-        if (eop && (cells != CELLS_W'(1))) begin
-          outcome.malformed = MAL_CUT;
-          outcome.release_rest = 1'b1;
-          outcome.release_cells = cells - 1'b1;
-        end else if (!eop && (cells == CELLS_W'(1))) begin
-          outcome.malformed = MAL_LONG;
-        end
-        // A one-cell packet without eop stays in PH_PACKET past its length,
-        // where the next cell learns whether it was stored.
-        next.phase = eop ? PH_IDLE : PH_PACKET;
-        next.start = 1'b1;
-      end
-    end else if (skipping) begin
-      outcome.credit_back = skip_credit;
-      next.phase = PH_SKIP;
-      next.skip_credit = skip_credit;
-    end else if (!enable) begin
-      outcome.event_kind = IEV_DISABLED;
-    end else begin
-      outcome.event_kind  = IEV_MALFORMED;
-      outcome.malformed   = MAL_NO_SOP;
-      outcome.credit_back = 1'b1;
-    end
-  endfunction
-
-  // A cell inside a stored packet, before its last cell has passed
-  function automatic void inside_stored(
-      input logic sop, input logic eop, input logic [CELLS_W-1:0] cells,
-      input logic [CELLS_W-1:0] seen, input logic [CELLS_W-1:0] position, output outcome_t outcome,
-      output next_t next);
-    outcome = '0;
-    outcome.event_kind = IEV_NONE;
-    outcome.malformed = MAL_NONE;
-    next = '0;
-    next.phase = PH_IDLE;
-    if (sop) begin
-      outcome.action = ACT_DISCARD;
-      outcome.event_kind = IEV_MALFORMED;
-      outcome.malformed = MAL_SOP_INSIDE;
-      outcome.credit_back = 1'b1;
-      outcome.append = 1'b1;
-      outcome.bad = 1'b1;
-      outcome.append_cells = seen;
-      outcome.release_rest = 1'b1;
-      outcome.release_cells = cells - seen;
-      next.phase = PH_SKIP;
-      next.skip_credit = 1'b1;
-    end else begin
-      outcome.action = ACT_STORE;
-      if (position == cells) begin
-        outcome.append = 1'b1;
-        outcome.append_cells = cells;
-        if (!eop) begin
-          outcome.event_kind = IEV_MALFORMED;
-          outcome.malformed = MAL_LONG;
-          outcome.bad = 1'b1;
-          next.phase = PH_SKIP;
-          next.skip_credit = 1'b1;
-        end
-      end else if (eop) begin
-        outcome.event_kind = IEV_MALFORMED;
-        outcome.malformed = MAL_CUT;
-        outcome.append = 1'b1;
-        outcome.bad = 1'b1;
-        outcome.append_cells = position;
-        outcome.release_rest = 1'b1;
-        outcome.release_cells = cells - position;
-      end else begin
-        next.phase   = PH_PACKET;
-        next.advance = 1'b1;
-      end
-    end
-  endfunction
-
-  // A cell inside a packet that was dropped at its admission
-  function automatic void inside_dropped(input logic sop, input logic eop, output outcome_t outcome,
-                                         output next_t next);
-    outcome = '0;
-    outcome.action = ACT_DISCARD;
-    outcome.event_kind = IEV_NONE;
-    outcome.malformed = MAL_NONE;
-    next = '0;
-    if (sop) begin
-      outcome.event_kind = IEV_MALFORMED;
-      outcome.malformed = MAL_SOP_INSIDE;
-      outcome.credit_back = 1'b1;
-      next.phase = PH_SKIP;
-      next.skip_credit = 1'b1;
-    end else begin
-      next.phase = eop ? PH_IDLE : PH_PACKET;
-    end
-  endfunction
 
   always_comb begin
     case (phase1)
@@ -465,17 +255,15 @@ module cs_bm_ingress
   // form the target of the cell taken in stage 0 from its input's state as
   // stage 1 leaves it, and register it. When nothing is taken after a cut
   // sop, the target is that sop's, for the release that follows it.
-  logic [INPUT_IDX_W-1:0] winner_idx;
-  logic                   same_as_stage1;
-  logic                   winner_inside_now;
-  logic [     PRIO_W-1:0] target_if_stored;
-  logic [     PRIO_W-1:0] target_if_dropped;
-  logic [     PRIO_W-1:0] target_prio_now;
-  logic [     PRIO_W-1:0] target_prio_next;
-  logic [    INPUT_W-1:0] target_input_q;
-  logic [     PRIO_W-1:0] target_prio_q;
+  logic               same_as_stage1;
+  logic               winner_inside_now;
+  logic [ PRIO_W-1:0] target_if_stored;
+  logic [ PRIO_W-1:0] target_if_dropped;
+  logic [ PRIO_W-1:0] target_prio_now;
+  logic [ PRIO_W-1:0] target_prio_next;
+  logic [INPUT_W-1:0] target_input_q;
+  logic [ PRIO_W-1:0] target_prio_q;
 
-  assign winner_idx = winner;
   assign same_as_stage1 = stage1_valid_q && (in1 == winner_idx);
 
   // Input state as it stands, and as stage 1 writes it in this cycle
@@ -485,36 +273,36 @@ module cs_bm_ingress
 
   // The target after the stage-1 cell is formed for a stored and for a
   // dropped packet, and the late decision only picks one.
-  function automatic logic [PRIO_W-1:0] target_after(input phase_e phase, input logic start,
-                                                     input logic advance,
-                                                     input logic [PRIO_W-1:0] taken_prio);
-    logic in_packet;
-    logic [PRIO_W-1:0] prio;
-    if (start) begin
-      in_packet = (phase == PH_PACKET) && (cells1 > CELLS_W'(1));
-      prio = cell1.prio;
-    end else if (advance) begin
-      in_packet = (phase == PH_PACKET) && (position1 < packet_cells1);
-      prio = packet_prio_q[in1];
-    end else begin
-      in_packet = (phase == PH_PACKET) && !beyond1;
-      prio = packet_prio_q[in1];
-    end
-    return in_packet ? prio : taken_prio;
-  endfunction
-
   assign target_if_stored = target_after(
-      stored_next.phase, stored_next.start, stored_next.advance, head_fields.prio
+      stored_next.phase,
+      stored_next.start,
+      stored_next.advance,
+      head_fields.prio,
+      cells1,
+      cell1.prio,
+      position1,
+      packet_cells1,
+      packet_prio1,
+      beyond1
   );
   assign target_if_dropped = target_after(
-      dropped_next.phase, dropped_next.start, dropped_next.advance, head_fields.prio
+      dropped_next.phase,
+      dropped_next.start,
+      dropped_next.advance,
+      head_fields.prio,
+      cells1,
+      cell1.prio,
+      position1,
+      packet_cells1,
+      packet_prio1,
+      beyond1
   );
   assign target_prio_next = !same_as_stage1 ? target_prio_now :
       (((phase1 == PH_PACKET) && !packet_stored1) ? target_if_dropped : target_if_stored);
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      target_input_q <= INPUT_W'(winner);
+      target_input_q <= winner;
       target_prio_q  <= target_prio_next;
     end else begin
       target_input_q <= stage1_input_q;
@@ -526,7 +314,7 @@ module cs_bm_ingress
   assign target_prio_o = target_prio_q;
 
   // The cell taken now, for the accounting's admission checks a cycle later
-  assign take_o.input_idx = INPUT_W'(winner);
+  assign take_o.input_idx = winner;
   assign take_o.prio = head_fields.prio;
   assign take_o.cells = head_cells;
 
@@ -556,7 +344,7 @@ module cs_bm_ingress
     stage2_q.stored_outcome <= stored_outcome;
     stage2_q.dropped_outcome <= dropped_outcome;
     stage2_q.packet_port <= packet_port_q[in1];
-    stage2_q.packet_prio <= packet_prio_q[in1];
+    stage2_q.packet_prio <= packet_prio1;
     stage2_q.packet_length <= packet_length_q[in1];
   end
 
@@ -744,18 +532,8 @@ module cs_bm_ingress
   assert property (!$isunknown({cell_valid_i, init_done_i, soft_reset_i}))
   else $error("ingress control unknown");
 
-  one_take_a :
-  assert property ($onehot0(pop))
-  else $error("more than one cell taken");
-
-  no_take_before_init_a :
-  assert property (take |-> init_done_i && loaded_q)
-  else $error("cell taken before init_done");
-
   answer_follows_take_a :
-  assert property (take |-> ##3 enq_rsp_valid_o && enq_rsp_o.input_idx == $past(
-      INPUT_W'(winner), 3
-  ))
+  assert property (take |-> ##3 enq_rsp_valid_o && enq_rsp_o.input_idx == $past(winner, 3))
   else $error("cell taken without its answer three cycles later");
 
   answer_has_take_a :
@@ -773,35 +551,6 @@ module cs_bm_ingress
   follow_slot_free_a :
   assert property (follow_q |-> !stage2_valid_q)
   else $error("release of a cut sop met a cell in stage 2");
-
-  for (genvar i = 0; i < NUM_INPUT; i++) begin : g_credit_check
-    // Credits held by the sender: a credit pulsed in cycle k can be spent
-    // from cycle k+1 on.
-    logic [CREDIT_W:0] outstanding_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        outstanding_q <= '0;
-      end else begin
-        outstanding_q <= outstanding_q + (CREDIT_W + 1)'(cell_credit_o[i])
-            - (CREDIT_W + 1)'(cell_valid_i[i]);
-      end
-    end
-
-    transfer_without_credit_a :
-    assert property (cell_valid_i[i] |-> outstanding_q != '0)
-    else $error("input %0d sent a cell without a credit", i);
-
-    queue_overflow_a :
-    assert property (cell_valid_i[i] && full[i] |-> pop[i])
-    else $error("input %0d cell queue overflow", i);
-
-    credits_conserved_a :
-    assert property (g_queue[i].granted_q |-> (CREDIT_W + 1)'(g_queue[i].owed_q)
-        + (CREDIT_W + 1)'(cell_credit_o[i]) + outstanding_q + (CREDIT_W + 1)'(stored[i])
-        == (CREDIT_W + 1)'(DEPTH))
-    else $error("input %0d credits not conserved", i);
-  end
 `endif
 
 endmodule
