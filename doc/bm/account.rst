@@ -115,6 +115,19 @@ because the sop is known a cycle earlier, while the target of a release
 needs the input's packet state first. Only an admission reads the checks,
 and its target is that same priority.
 
+The unit is split along its pipeline into three modules and a package that
+the stages share:
+
+==========================  =====================================================
+File                        Contents
+==========================  =====================================================
+``cs_bm_account_pkg``       ``add_terms`` and the other sums, the operation and
+                            free records, the forwarding of a record in flight
+``cs_bm_account_decide``    snapshot and decision stages, release split, records
+``cs_bm_account_xoff``      XON levels and the XOFF state
+``cs_bm_account``           counters, record registers, write stage, ``occ_o``
+==========================  =====================================================
+
 Releases
 ~~~~~~~~
 

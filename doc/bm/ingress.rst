@@ -87,6 +87,13 @@ an uncontended cell is answered in *c* + 4. The append of a packet comes with
 the answer of its last stored cell. For a packet whose eop is presented in
 cycle *c* and taken at once, the queues see the append in *c* + 4.
 
+Stage 0 is a module of its own, ``cs_bm_ingress_arb``, with the cell queues,
+their credits and the round-robin arbiter. It hands ``cs_bm_ingress`` the
+take, the winning input and the cell at the head of its queue. The packet
+phases, the cell outcomes and the functions that classify a cell in stage 1
+are in ``cs_bm_ingress_pkg``, and ``cs_bm_ingress`` keeps stages 1 and 2, the
+packet state of every input and the outputs.
+
 Credits
 -------
 
