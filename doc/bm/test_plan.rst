@@ -373,6 +373,34 @@ failing tests stopping at their twentieth error, and 2 minutes 42 seconds in
 an earlier run in which more of them ran to the end. The budget is about 6
 minutes.
 
+Equivalence of the split units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cs_bm_account`` and ``cs_bm_ingress`` had grown past the size limit of a
+module. The accounting's snapshot and decision stages moved into
+``cs_bm_account_decide`` and its XOFF state into ``cs_bm_account_xoff``, and
+the ingress's queues and arbiter into ``cs_bm_ingress_arb``, with shared types
+and functions in ``cs_bm_account_pkg`` and ``cs_bm_ingress_pkg``. We proved
+each split unit equal to the RTL before it (commit c6ba8ae) once, outside CI,
+at the full size (``BM_CFG_DEFAULT``). The new RTL was synthesized with its
+stages by the ``synth_layout`` step of ``tools/tools.mk`` with
+``syn/cs_bm_top.sdc`` and two threads. The reference was written from a copy
+of the old RTL under ``build/`` by the ``eq_reference`` step, and the job by
+the ``eq_job`` step, as ``make pnr-eq`` does for a routed netlist.
+
+==============  ====================================  =====================  ======
+Unit            Synthesis of the split unit           Netlist against the    Time
+                                                      old RTL
+==============  ====================================  =====================  ======
+cs_bm_account   22,578 cells, 3,361 flops, worst      equivalent             14 s,
+                slack +79.6 ps, as before the split                          208 s
+cs_bm_ingress   5,963 cells, 1,549 flops, worst       equivalent             3 s,
+                slack +166.1 ps, as before the split                         30 s
+==============  ====================================  =====================  ======
+
+The times are wall-clock times on two cores of the shared machine, the
+second including the reference.
+
 Failing tests
 -------------
 
