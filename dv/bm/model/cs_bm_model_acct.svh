@@ -83,16 +83,16 @@ class cs_bm_acct;
   function cs_bm_admission_t decide(cs_bm_set s, int i, int p, int n);
     cs_bm_admission_t d;
     int k = 8 * i + p;
-    int free_min;
+    int free_reserved;
     d.reserved = 0;
     d.rest = 0;
     if (s.credit_mode[i]) begin
       d.kind = occ[k] + n <= int'(s.credits[k]) ? ADMIT_CREDIT : DROP_CREDIT;
       return d;
     end
-    free_min = int'(s.min[k]) - (occ[k] - shr[k] - hdr[k]);
-    if (free_min < 0) free_min = 0;
-    d.reserved = n < free_min ? n : free_min;
+    free_reserved = int'(s.reserved[k]) - (occ[k] - shr[k] - hdr[k]);
+    if (free_reserved < 0) free_reserved = 0;
+    d.reserved = n < free_reserved ? n : free_reserved;
     d.rest = n - d.reserved;
     if (d.rest == 0) d.kind = ADMIT_RESERVED;
     else if (pool + d.rest <= int'(s.t_h) && in_shared[i] + d.rest <= int'(s.t_h_n))

@@ -13,7 +13,7 @@ class cs_bm_set;
   bit credit_mode[NUM_INPUT_MAX];
   bit [NUM_PRIO_MAX-1:0] lossless[NUM_INPUT_MAX];
   int unsigned port_quantum[NUM_PORT_MAX];
-  int unsigned min[NUM_QUEUE_MAX];
+  int unsigned reserved[NUM_QUEUE_MAX];
   int unsigned headroom[NUM_QUEUE_MAX];
   int unsigned credits[NUM_QUEUE_MAX];
   int unsigned xoff[NUM_QUEUE_MAX];
@@ -43,7 +43,7 @@ class cs_bm_set;
     end
     for (int p = 0; p < NUM_PORT_MAX; p++) port_quantum[p] = 6;
     for (int k = 0; k < NUM_QUEUE_MAX; k++) begin
-      min[k] = 0;
+      reserved[k] = 0;
       headroom[k] = 0;
       credits[k] = 0;
       xoff[k] = in_range(k) ? size / cfg.num_input : 0;
@@ -67,7 +67,7 @@ class cs_bm_set;
     other.credit_mode = credit_mode;
     other.lossless = lossless;
     other.port_quantum = port_quantum;
-    other.min = min;
+    other.reserved = reserved;
     other.headroom = headroom;
     other.credits = credits;
     other.xoff = xoff;
@@ -82,7 +82,7 @@ class cs_bm_set;
       k = (addr & 13'hFF) >> 2;
       if (!in_range(k)) return 0;
       case (addr & 13'hF00)
-        REG_MIN: min[k] = data[13:0];
+        REG_MIN: reserved[k] = data[13:0];
         REG_HEADROOM: headroom[k] = data[13:0];
         REG_CREDITS: credits[k] = data[13:0];
         REG_XOFF: xoff[k] = data[13:0];
@@ -125,7 +125,7 @@ class cs_bm_set;
       k = (addr & 13'hFF) >> 2;
       if (!in_range(k)) return 0;
       case (addr & 13'hF00)
-        REG_MIN: return min[k];
+        REG_MIN: return reserved[k];
         REG_HEADROOM: return headroom[k];
         REG_CREDITS: return credits[k];
         REG_XOFF: return xoff[k];
@@ -164,7 +164,7 @@ class cs_bm_set;
       for (int p = 0; p < cfg.num_prio; p++) begin
         if (credit_mode[i]) sum += credits[8*i+p];
         else begin
-          sum += min[8*i+p];
+          sum += reserved[8*i+p];
           if (lossless[i][p]) sum += headroom[8*i+p];
         end
       end
@@ -181,7 +181,7 @@ class cs_bm_set;
     if (credit_mode[i] != other.credit_mode[i] || lossless[i] != other.lossless[i]) return 1;
     for (int p = 0; p < cfg.num_prio; p++) begin
       int unsigned k = 8 * i + p;
-      if (min[k] != other.min[k] || headroom[k] != other.headroom[k] || credits[k] != other.credits[k])
+      if (reserved[k] != other.reserved[k] || headroom[k] != other.headroom[k] || credits[k] != other.credits[k])
         return 1;
     end
     return 0;

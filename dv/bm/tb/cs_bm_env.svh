@@ -694,7 +694,7 @@ class cs_bm_env;
     for (int i = 0; i < cfg.num_input; i++)
       for (int p = 0; p < cfg.num_prio; p++) begin
         logic [12:0] k4 = 13'(4 * (8 * i + p));
-        if (s.min[8*i+p] != model.staged.min[8*i+p]) write_ok(REG_MIN + k4, s.min[8*i+p]);
+        if (s.reserved[8*i+p] != model.staged.reserved[8*i+p]) write_ok(REG_MIN + k4, s.reserved[8*i+p]);
         if (s.headroom[8*i+p] != model.staged.headroom[8*i+p])
           write_ok(REG_HEADROOM + k4, s.headroom[8*i+p]);
         if (s.credits[8*i+p] != model.staged.credits[8*i+p])

@@ -51,15 +51,15 @@ class cs_bm_test;
   endtask
 
   // Every input PFC, the given ones with the lossless priorities, each with headroom
-  // cells and min reserved cells, on the reset thresholds scaled to the pool
+  // cells and the given reserved cells, on the reset thresholds scaled to the pool
   function cs_bm_set pfc_set(logic [NUM_PRIO_MAX-1:0] lossless, int unsigned headroom,
-                             int unsigned min = 0, logic [NUM_INPUT_MAX-1:0] inputs = '1);
+                             int unsigned reserved = 0, logic [NUM_INPUT_MAX-1:0] inputs = '1);
     cs_bm_set s = new(cfg);
     int size;
     for (int i = 0; i < cfg.num_input; i++) begin
       s.lossless[i] = inputs[i] ? lossless & NUM_PRIO_MAX'((1 << cfg.num_prio) - 1) : '0;
       for (int p = 0; p < cfg.num_prio; p++) begin
-        s.min[8*i+p] = min;
+        s.reserved[8*i+p] = reserved;
         s.headroom[8*i+p] = s.lossless[i][p] ? headroom : 0;
       end
     end
@@ -79,7 +79,7 @@ class cs_bm_test;
     s.credit_mode[i] = 1;
     s.lossless[i] = '0;
     for (int p = 0; p < cfg.num_prio; p++) begin
-      s.min[8*i+p] = 0;
+      s.reserved[8*i+p] = 0;
       s.headroom[8*i+p] = 0;
       s.credits[8*i+p] = credits;
     end

@@ -161,7 +161,7 @@ class cs_bm_test_config_edges extends cs_bm_test;
     // Pools: exactly the buffer, then one cell over
     s = base.copy();
     room = s.shared_size();
-    s.min[8] += room;
+    s.reserved[8] += room;
     s.t_h = 0;
     s.t_h_n = 0;
     s.hyst_pool = 0;
@@ -172,7 +172,7 @@ class cs_bm_test_config_edges extends cs_bm_test;
     expect_status(s, BST_THRESHOLD, "pools that fill the buffer with T_H 1");
     s.t_h = 0;
     s.t_h_n = 0;
-    s.min[8] += 1;
+    s.reserved[8] += 1;
     expect_status(s, BST_POOLS, "pools one cell over the buffer");
 
     // Credits: a maximum packet and one less
@@ -213,7 +213,7 @@ class cs_bm_test_config_edges extends cs_bm_test;
     s = base.copy();
     fit_thresholds(s, cfg.num_input);
     env.set_enable(8'h01);
-    s.min[1] = s.min[1] + 1;
+    s.reserved[1] = s.reserved[1] + 1;
     fit_thresholds(s, cfg.num_input);
     expect_status(s, BST_BUSY, "pools of an enabled input");
     env.set_enable('0);

@@ -30,8 +30,8 @@ class cs_bm_test_random_mix extends cs_bm_test_traffic;
       for (int p = 0; p < cfg.num_prio; p++) begin
         int unsigned headroom = 2 * max_cells + $urandom_range(32);
         if ($urandom_range(3) == 0 && budget >= 4) begin
-          s.min[8*i+p] = $urandom_range(4);
-          budget -= s.min[8*i+p];
+          s.reserved[8*i+p] = $urandom_range(4);
+          budget -= s.reserved[8*i+p];
         end
         if ($urandom_range(5) == 0 && budget >= int'(headroom)) begin
           s.lossless[i][p] = 1;

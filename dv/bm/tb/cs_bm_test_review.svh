@@ -161,7 +161,7 @@ class cs_bm_test_review_b4 extends cs_bm_test;
 
     // Reserved cells of the last input that still leave room for the use
     s = new(cfg);
-    for (int p = 0; p < cfg.num_prio; p++) s.min[8*last+p] = (s.buffer_pools() - use_cells) / (cfg.num_prio + 1);
+    for (int p = 0; p < cfg.num_prio; p++) s.reserved[8*last+p] = (s.buffer_pools() - use_cells) / (cfg.num_prio + 1);
     s.t_h = s.shared_size();
     s.t_h_n = s.t_h / cfg.num_input;
     env.apply(s);
