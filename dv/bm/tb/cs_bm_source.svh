@@ -26,8 +26,8 @@ endclass
 
 // The link partner of one input and the cell channel into the block. A PFC
 // partner stops starting packets of a priority react_delay cycles after a
-// taken pfc_tx pauses it, and a credit sender starts a packet only with
-// credits for all of its cells and keeps its own count.
+// taken pfc_tx pauses it, unless it ignores PFC, and a credit sender starts a
+// packet only with credits for all of its cells and keeps its own count.
 class cs_bm_source;
 
   typedef struct {
@@ -55,6 +55,11 @@ class cs_bm_source;
   int unsigned credit_slack;
   longint unsigned pause_until[NUM_PRIO_MAX];
   int unsigned react_delay;
+  // A partner that ignores PFC notes the XOFF it was sent and counts the
+  // packets it starts against it
+  bit ignore_pfc;
+  logic [NUM_PRIO_MAX-1:0] ignored_xoff;
+  longint unsigned started_against_pfc;
   int unsigned quantum_ns;
   int unsigned out_delay;
   int unsigned credit_delay;
@@ -86,6 +91,7 @@ class cs_bm_source;
     this.num_prio = num_prio;
     credit_mode = 0;
     react_delay = 4;
+    ignore_pfc = 0;
     quantum_ns = 6;
     out_delay = 0;
     credit_delay = 0;
@@ -106,6 +112,8 @@ class cs_bm_source;
     end
     pfc_due.delete();
     credit_due.delete();
+    ignored_xoff = '0;
+    started_against_pfc = 0;
     current = null;
     cell_index = 0;
     on_wire.delete();
@@ -146,6 +154,12 @@ class cs_bm_source;
   endfunction
 
   function void pfc_taken(cs_bm_pfc_t frame, longint unsigned cycle);
+    if (ignore_pfc) begin
+      for (int p = 0; p < NUM_PRIO_MAX; p++)
+        if (frame.class_enable[p]) ignored_xoff[p] = frame.pause_time[p] != 0;
+      return;
+    end
+    ignored_xoff = '0;
     pfc_due.push_back('{cycle + react_delay, frame});
   endfunction
 
@@ -177,6 +191,7 @@ class cs_bm_source;
         cell_index = 0;
         packets.delete(k);
         packets_started++;
+        if (ignored_xoff[packet.prio%NUM_PRIO_MAX]) started_against_pfc++;
         return;
       end
       blocked[packet.prio%NUM_PRIO_MAX] = 1;

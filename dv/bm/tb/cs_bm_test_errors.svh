@@ -49,19 +49,26 @@ class cs_bm_test_err_headroom extends cs_bm_test;
     end
     configure(s, all_inputs());
     env.write_ok(REG_IRQ_ENABLE, 32'h7);
-    env.source[2].react_delay = 1_000_000;
+    env.source[2].ignore_pfc = 1;
     pause_all(1);
     env.wait_cycles(4);
     for (int n = 0; n < 10; n++) env.send(2, 1, 4, 2048);
     env.watchdog_limit = 0;
     while (!env.sources_idle()) env.wait_cycles(8);
     env.wait_cycles(20);
+    $display("err_headroom: %0d PFC requests taken, %0d packets started against XOFF, %0d headroom overflows",
+             env.pfc_taken_count[2], env.source[2].started_against_pfc, env.model.headroom_ovf[2]);
+    if (env.source[2].started_against_pfc == 0)
+      bm_error("err_headroom: the partner started no packet while told XOFF");
     if (env.model.headroom_ovf[2] == 0) bm_error("err_headroom: no headroom overflow");
     if (env.vif.irq !== 1'b1) bm_error("err_headroom: irq_o low after a logged error");
     env.check_counters();
     env.check_log();
     env.write_ok(REG_IRQ_STATUS, 32'h1);
     env.check_register(REG_IRQ_STATUS);
+
+    // The partner obeys again, so the XON at the end reaches it
+    env.source[2].ignore_pfc = 0;
     pause_all(0);
     env.watchdog_limit = 20_000;
     settle();

@@ -165,7 +165,7 @@ class cs_bm_test_deadlock extends cs_bm_test;
     block.source[LOCAL].react_delay = 8;
     // The link partner of input 1 is the other block's port 1, which the
     // pause stops; packets already on the wire still arrive
-    block.source[LINK].react_delay = 1_000_000_000;
+    block.source[LINK].ignore_pfc = 1;
     block.peer_linked[LINK] = 1;
     block.peer_link[LINK] = LINK;
     block.pfc_link_delay = 20;
