@@ -331,8 +331,11 @@ class cs_bm_test_lossless extends cs_bm_test;
       end
     end
     settle(500_000);
-    $display("lossless: %0d cells offered, %0d lossy and %0d lossless packets dropped, %0d credit violations",
-             cells, env.model.lossy_drops, env.model.lossless_drops, env.model.credit_viol.sum());
+    $display("lossless: %0d cells offered, %0d taken and %0d sent by cycle %0d, %0d transitions to XOFF, %0d lossy and %0d lossless packets dropped, %0d credit violations",
+             cells, env.enq_count, env.deq_count, env.cycle, env.model.acct.xoff_count.sum(),
+             env.model.lossy_drops, env.model.lossless_drops, env.model.credit_viol.sum());
+    if (env.enq_count != cells)
+      bm_error($sformatf("lossless: %0d cells offered, %0d answered", cells, env.enq_count));
     if (env.model.lossless_drops != 0) bm_error("lossless: lossless packets were dropped");
     for (int i = 0; i < cfg.num_input; i++)
       if (env.model.credit_viol[i] != 0) bm_error($sformatf("lossless: credit violations on input %0d", i));
