@@ -72,6 +72,8 @@ class cs_bm_model;
   // Totals for the tests
   longint unsigned lossless_drops;
   longint unsigned lossy_drops;
+  longint unsigned reset_skipped;
+  longint unsigned reset_skipped_credit;
 
   function new(cs_bm_cfg_t cfg);
     this.cfg = cfg;
@@ -96,6 +98,8 @@ class cs_bm_model;
     packet_serial = 0;
     lossless_drops = 0;
     lossy_drops = 0;
+    reset_skipped = 0;
+    reset_skipped_credit = 0;
     window_choice = 0;
     window_ambiguous = 0;
     window_guessed = 0;
@@ -347,6 +351,10 @@ class cs_bm_model;
     if (!c.sop) begin
       if (state[i] == IN_SKIP) begin
         if (!reset_skip[i]) discard_credit(i, c.prio);
+        else begin
+          reset_skipped++;
+          if (active.credit_mode[i] && enable[i]) reset_skipped_credit++;
+        end
       end else if (!enable[i]) disabled_drops[i]++;
       else begin
         count_malformed(i, MAL_NO_SOP, c.prio, 1);

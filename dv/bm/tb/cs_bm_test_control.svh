@@ -124,6 +124,10 @@ class cs_bm_test_soft_reset_traffic extends cs_bm_test_traffic;
       settle();
       env.final_check();
     end
+    $display("soft_reset_traffic: %0d cells discarded up to the next sop after the soft resets, %0d of them on the credit input",
+             env.model.reset_skipped, env.model.reset_skipped_credit);
+    if (env.model.reset_skipped_credit == 0)
+      bm_error("soft_reset_traffic: no cell of the credit input was discarded after a soft reset");
     address_check();
     env.final_check();
   endtask
