@@ -20,6 +20,10 @@ class cs_bm_model;
   cs_bm_in_state_e state[NUM_INPUT_MAX];
   cs_bm_packet current[NUM_INPUT_MAX];
   longint unsigned packet_serial;
+  // Packet and cell index that the last stored cell joined. A cell without
+  // sop can complete the packet before it, whose tag it then takes.
+  longint unsigned stored_packet;
+  int unsigned stored_index;
   // Discarding up to the next sop after a soft reset, which returns no credit
   bit reset_skip[NUM_INPUT_MAX];
 
@@ -326,6 +330,8 @@ class cs_bm_model;
         return 1;
       end
       packet.addrs.push_back(addr);
+      stored_packet = packet.id;
+      stored_index = packet.addrs.size() - 1;
       if (c.eop) begin
         if (packet.addrs.size() < packet.cells) count_malformed(i, MAL_CUT, c.prio, 1);
         append(i, packet.addrs.size() < packet.cells, cycle);
@@ -395,6 +401,8 @@ class cs_bm_model;
     current[i] = packet;
     state[i] = IN_STORED;
     packet.addrs.push_back(addr);
+    stored_packet = packet.id;
+    stored_index = 0;
     if (c.eop) begin
       if (n > 1) count_malformed(i, MAL_CUT, c.prio, 1);
       append(i, n > 1, cycle);

@@ -306,7 +306,8 @@ class cs_bm_env;
       bm_error($sformatf("%s: enq_rsp of input %0d drop %0d, expected %0d (sop %0d eop %0d prio %0d port %0d length %0d, cell %0d of packet %0d)",
                          name, i, rsp.drop, expected, rec.sop, rec.eop, rec.prio, rec.port, rec.length,
                          rec.index, rec.packet));
-    else if (!rsp.drop) cellmem.write(rsp.addr, cell_tag(i, rec.packet, rec.index), cycle);
+    else if (!rsp.drop)
+      cellmem.write(rsp.addr, cell_tag(i, model.stored_packet, model.stored_index), cycle);
   endfunction
 
   // An input with a cell queued waits for at most one cell of every other input
