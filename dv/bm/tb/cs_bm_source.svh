@@ -80,6 +80,7 @@ class cs_bm_source;
   bit driving_valid;
 
   longint unsigned packets_started;
+  int unsigned last_prio;
   longint unsigned cells_presented;
   longint unsigned last_cycle;
 
@@ -121,6 +122,7 @@ class cs_bm_source;
     driving_valid = 0;
     budget_x4 = 0;
     packets_started = 0;
+    last_prio = 0;
     cells_presented = 0;
     last_cycle = 0;
   endfunction
@@ -179,7 +181,10 @@ class cs_bm_source;
     return !paused(packet.prio, t_ns);
   endfunction
 
-  // Next packet: the first that may start, keeping each priority's order
+  // Next packet: the first that may start, keeping each priority's order. A
+  // cell without sop can join the packet sent before it, and the block then
+  // returns its credit on that packet's priority, so a credit sender sends
+  // it with that priority.
   function void pick(logic [63:0] t_ns, longint unsigned cycle);
     bit blocked[NUM_PRIO_MAX];
     foreach (blocked[p]) blocked[p] = 0;
@@ -187,6 +192,8 @@ class cs_bm_source;
       cs_bm_send packet = packets[k];
       if (blocked[packet.prio % NUM_PRIO_MAX]) continue;
       if (may_start(packet, t_ns, cycle)) begin
+        if (credit_mode && !packet.sop_first) packet.prio = last_prio;
+        last_prio = packet.prio;
         current = packet;
         cell_index = 0;
         packets.delete(k);
