@@ -3,6 +3,8 @@
 class cs_bm_test_random_mix extends cs_bm_test_traffic;
 
   int unsigned packets_per_input = 200;
+  // Also cut and overlong packets that show at their sop cell
+  bit sop_faults = 0;
 
   virtual function string name();
     return "random_mix";
@@ -61,8 +63,10 @@ class cs_bm_test_random_mix extends cs_bm_test_traffic;
     int unsigned length = $urandom_range(2) == 0 ? random_length(64, 300)
                                                  : random_length(64, cfg.max_len);
     item = env.packet(i, $urandom_range(cfg.num_prio - 1), $urandom_range(cfg.num_port - 1), length);
-    if (kind < 2 && item.cells > 2) item.cells = $urandom_range(item.cells - 1, 2);
-    else if (kind >= 2 && kind < 4 && item.cells > 1) item.cells = item.cells + $urandom_range(3, 1);
+    if (kind < 2 && item.cells > (sop_faults ? 1 : 2))
+      item.cells = $urandom_range(item.cells - 1, sop_faults ? 1 : 2);
+    else if (kind >= 2 && kind < 4 && (sop_faults || item.cells > 1))
+      item.cells = item.cells + $urandom_range(3, 1);
     else if (kind >= 4 && kind < 6 && item.cells > 2) begin
       item.cells = $urandom_range(item.cells - 1, 2);
       item.eop_last = 0;
@@ -108,6 +112,21 @@ class cs_bm_test_random_mix extends cs_bm_test_traffic;
     settle(400_000);
     env.final_check();
   endtask
+
+endclass
+
+// The same mixes with packets cut at their sop or running past a one-cell
+// length. The other mixes leave these out so that their seeds keep the
+// stimulus they had.
+class cs_bm_test_random_mix_sop_faults extends cs_bm_test_random_mix;
+
+  function new();
+    sop_faults = 1;
+  endfunction
+
+  virtual function string name();
+    return "random_mix_sop_faults";
+  endfunction
 
 endclass
 
