@@ -171,6 +171,47 @@ class cs_bm_test_err_malformed extends cs_bm_test;
 
 endclass
 
+// A packet cut at its sop cell stores one cell, and the cells it did not
+// store go back in the same step, so they must not raise XOFF on the way
+class cs_bm_test_err_cut_xoff extends cs_bm_test;
+
+  virtual function string name();
+    return "err_cut_xoff";
+  endfunction
+
+  virtual task body();
+    cs_bm_send item;
+    int unsigned limit = 20;
+    cs_bm_set s = pfc_set(8'b0000_0010, cells_for(cfg.max_len));
+    s.t_h_n = limit;
+    for (int k = 0; k < NUM_QUEUE_MAX; k++) if (s.in_range(k)) begin
+      s.xoff[k] = limit;
+      s.xon[k] = limit / 2;
+    end
+    configure(s, all_inputs());
+    pause_all(1);
+    env.wait_cycles(4);
+
+    // Priority 0 is lossy; priority 1 of the same input watches T_H_N
+    item = env.packet(0, 0, 2, limit * CELL_BYTES);
+    item.cells = 1;
+    env.send(0, 0, 2, 64);
+    env.watchdog_limit = 0;
+    while (!env.sources_idle()) env.wait_cycles(8);
+    env.wait_cycles(20);
+    if (env.pfc_taken_count[0] != 0)
+      bm_error($sformatf("err_cut_xoff: %0d PFC requests of input 0 for a packet cut at its sop",
+                         env.pfc_taken_count[0]));
+    env.check_counters();
+    env.check_log();
+    pause_all(0);
+    env.watchdog_limit = 20_000;
+    settle();
+    env.final_check();
+  endtask
+
+endclass
+
 // Index out of range needs the small size, where priorities and ports stop at 2
 class cs_bm_test_err_index extends cs_bm_test;
 

@@ -26,6 +26,7 @@ function automatic cs_bm_test cs_bm_test_create(string name);
     "err_headroom": `CS_BM_TEST_NEW(err_headroom)
     "err_credit": `CS_BM_TEST_NEW(err_credit)
     "err_malformed": `CS_BM_TEST_NEW(err_malformed)
+    "err_cut_xoff": `CS_BM_TEST_NEW(err_cut_xoff)
     "err_index": `CS_BM_TEST_NEW(err_index)
     "err_log_full": `CS_BM_TEST_NEW(err_log_full)
     "err_disabled": `CS_BM_TEST_NEW(err_disabled)
