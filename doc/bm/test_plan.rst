@@ -5,8 +5,8 @@ The top-level tests drive ``cs_bm_top`` through its pins only and check every
 answer against a transaction-level model written from the interface chapter
 (:doc:`interface`). Expected values never come from the design. Each test is
 selected with ``+TEST=name``, runs from a fixed seed, and is listed with its
-size in ``dv/bm/tests/suite.txt``. The designers' unit testbenches are
-listed in the same file as ``unit`` lines and described in their chapters.
+size in ``dv/bm/tests/suite.txt``. The unit testbenches are listed in the
+same file as ``unit`` lines and described in their chapters.
 
 Testbench
 ---------
@@ -29,19 +29,23 @@ input)              source keeps the channel's credits (never more than
                     of a packet. As a PFC partner it stops starting packets of a
                     priority a set number of cycles after a taken ``pfc_tx``,
                     for the pause time in its own quanta, resumes at a time of
-                    0, and follows every refresh. As a credit sender it keeps its
-                    own count per priority, replaced by ``set`` and raised by
-                    increments after a set delay, and starts a packet only with
-                    credits for all of its cells.
+                    0, and follows every refresh. A partner set to ignore PFC
+                    drops the requests instead and counts the packets it starts
+                    while told XOFF. As a credit sender it keeps its own count
+                    per priority, replaced by ``set`` and raised by increments
+                    after a set delay, and starts a packet only with credits
+                    for all of its cells. It sends a cell without sop with the
+                    priority of its previous packet, because the block may join
+                    the cell to that packet and return its credit there.
 Ports (one per      A transmit FIFO of set depth (at most 255) that grants its
 port)               depth after reset and returns a credit for every cell it
                     drains, at a set rate or at once.
 ``pfc_rx`` driver   Frames at given cycles on any port.
-Cell memory         The datapath's memory: each stored cell's tag (input,
-                    packet, cell) is written at its address on ``enq_rsp`` and
-                    checked on ``deq``. An address handed out while its cell is
-                    stored, or within ``free_delay`` cycles of its ``deq``, is an
-                    error.
+Cell memory         The datapath's memory: each stored cell's tag (input, and
+                    the packet and cell the model placed it in) is written at
+                    its address on ``enq_rsp`` and checked on ``deq``. An
+                    address handed out while its cell is stored, or within
+                    ``free_delay`` cycles of its ``deq``, is an error.
 AXI4-Lite master    One access at a time with random delays on every valid and
                     ready. Writes reach the model in the cycle the block takes
                     address and data.
@@ -163,9 +167,9 @@ deadlock pair runs two blocks at the layout size.
      - 1,000,000 cells of congested random traffic: six PFC inputs with two
        lossless priorities each and partners that stop within 8 cycles, two
        credit inputs with credit senders, ports draining at 0.06 to 0.13
-       cells a cycle and random pauses. No lossless packet dropped, no
-       credit violation; at the end every counter at zero and the address
-       check.
+       cells a cycle and random pauses. Every offered cell answered, no
+       lossless packet dropped, no credit violation; at the end every
+       counter at zero and the address check.
    * - ``review_b1``
      - layout
      - On every input: cut short, run long, sop inside a packet, zero-length
@@ -220,8 +224,11 @@ deadlock pair runs two blocks at the layout size.
      - Lossy drops at a small T_H: counted in ``DROPPED``, not logged.
    * - ``err_headroom``
      - layout
-     - A partner that ignores PFC overruns the headroom: ``BERR_HEADROOM``,
-       counters, ``irq_o``, ``IRQ_STATUS`` cleared by a write.
+     - A partner that ignores PFC overruns the headroom of a lossless
+       priority with T_H_N at 40 and 72 cells of headroom: the XOFF goes out
+       and the partner starts packets against it, then ``BERR_HEADROOM``,
+       counters, ``irq_o``, and ``IRQ_STATUS`` cleared by a write. The
+       partner then obeys PFC again and the block drains.
    * - ``err_credit``
      - layout
      - A sender starts a packet without credits: ``BERR_CREDIT`` and its
@@ -232,6 +239,11 @@ deadlock pair runs two blocks at the layout size.
        one cell and on three (then a cell without sop, which the skip up to
        the next sop takes without counting), cut, long, sop inside a stored
        and inside a dropped packet.
+   * - ``err_cut_xoff``
+     - layout
+     - A lossy 20-cell packet cut at its sop on an input whose lossless
+       priority watches T_H_N at 20: the 19 cells it did not store go back
+       at once, so no XOFF is raised and no ``pfc_tx`` goes out.
    * - ``err_index``
      - small
      - Priority or port at or above the count: ``MAL_INDEX``.
@@ -270,8 +282,9 @@ deadlock pair runs two blocks at the layout size.
        each: ``init_done_o`` low for ``free_delay`` to 64 cycles, the cell
        memory's reuse check across it, a register read taken in the first
        cycle after it and a waiting cell taken in that cycle (its ``enq_rsp``
-       four cycles after the rise), the credit sets of the credit input and
-       the credits of the cells discarded after it; then the address check.
+       four cycles after the rise), the credit sets of the credit input, and
+       no credit for the cells discarded after it up to the next sop, of
+       which the credit input must have some; then the address check.
    * - ``config_edges``
      - full
      - Each check of ``CONFIG_APPLY`` at its edge and one past it, two checks
@@ -285,9 +298,12 @@ deadlock pair runs two blocks at the layout size.
        sop), throttled sources, random port rates and FIFO depths, random
        pauses, ready at 50 to 100 % on ``pfc_tx`` and ``credit_tx`` and
        register reads under traffic. Eight seeds, two of them from X. The
-       two malformed patterns found at the sop cell itself (finding F1) are
-       left out, so that the mixes can find other faults; ``review_b1``
-       sends them.
+       two malformed patterns found at the sop cell itself are left out, so
+       that these seeds keep the stimulus they had when finding F1 was open.
+   * - ``random_mix_sop_faults``
+     - full, layout, small
+     - The same mixes with those two patterns as well: packets cut at their
+       sop and one-cell packets that run long. Four seeds, one from X.
    * - ``smoke``
      - layout
      - Four packets on every input, from 64 to 9,216 bytes; also from X.
@@ -300,9 +316,11 @@ deadlock pair runs two blocks at the layout size.
        window; then both drain and pass the final checks.
    * - ``deadlock_watchdog``
      - pair
-     - The same with T_H_N at T_H. The local sources fill both pools, both
-       blocks pause their link inputs and nothing moves. The run passes when
-       the watchdog reports the stop (5,000 cycles without a cell) and both
+     - The same with T_H_N at T_H. The local sources fill both pools to
+       T_H, so the pool term puts both link inputs in XOFF. Each XOFF pauses
+       the other block's port 1, the only way out of its pool, and neither
+       pool can fall to T_H - HYST_POOL for XON. The run passes when the
+       watchdog reports the stop (5,000 cycles without a cell) and both
        link inputs are in XOFF, and fails when the watchdog never fires.
 
 The address check, at the end of the tests named above, shows that every
@@ -320,8 +338,8 @@ Review rows
 ====  ===================================================================
 Row   Tests
 ====  ===================================================================
-B1    ``review_b1``, ``err_malformed``, and malformed packets in
-      ``random_mix``
+B1    ``review_b1``, ``err_malformed``, ``err_cut_xoff``, and malformed
+      packets in ``random_mix`` and ``random_mix_sop_faults``
 B2    ``review_b2``
 B3    ``review_b3``, ``credit_rate``, ``config_edges``
 B4    ``review_b4``
@@ -334,11 +352,11 @@ B8    ``review_b8``
 Results
 -------
 
-The figures below were measured with the simulator on the RTL of main
-merged at ``efdf97a``, each with ``make test BLOCK=bm TEST=name`` (the size
-as the suite lists it). The runs that measure the deadlock pair were made
-before the headroom XOFF term entered the interface chapter, when they
-passed; they now stop on finding F3 before they reach their figures.
+The figures below come from one run of the suite,
+``taskset -c 2,3 make test BLOCK=bm JOBS=2``, in the simulator on the RTL of
+main at ``c6ba8ae``. Each test also runs alone with
+``make test BLOCK=bm TEST=name JOBS=2``, which takes the size of the test's
+first line in the suite.
 
 =======================  ===========================================  ============================
 Target                   Measured                                     Test
@@ -359,51 +377,75 @@ Credits at the stated    270 credits: 100.0 % of line rate            ``credit_r
 figure give line rate    (0.2436 cells per cycle)
 Fewer credits, lower     108 credits: 77.0 %                          ``credit_rate``
 rate
-No lossless drop over    1,000,054 cells: 3 lossless packets          ``lossless``
-1,000,000 cells          dropped (finding F3), no credit violation
-Progress with            2,415 to 2,453 cells per 10,000 cycles into  ``deadlock_partition``
-partitioning             each local sink over 60,000 cycles
-Deadlock reported        watchdog fired at cycle 8,045 with both      ``deadlock_watchdog``
-without it               pools at T_H and both link inputs in XOFF
+No lossless drop over    1,000,004 cells offered and answered by      ``lossless``
+1,000,000 cells          cycle 1,073,834, 518,045 sent, 4,020
+                         transitions to XOFF, 10,678 lossy packets
+                         and no lossless packet dropped, no credit
+                         violation; then the address check with
+                         8,168 cells stored at once
+Headroom raises XOFF     XOFF with 17 cells in headroom and the       ``headroom_without_xoff``
+                         pool at 146 of 200, nothing lossless
+                         dropped
+Headroom overflow        7 packets started against XOFF, 4 headroom   ``err_headroom``
+                         overflows counted and logged
+No credit for cells      187 cells discarded after three soft         ``soft_reset_traffic``
+skipped after a soft     resets, 9 of them on the credit input,
+reset                    none credited
+Progress with            2,413 to 2,452 cells per 10,000 cycles into  ``deadlock_partition``
+partitioning             each local sink over 60,000 cycles, no
+                         lossless drop, both blocks drained
+Deadlock reported        the watchdog fired at cycle 11,902, 5,000    ``deadlock_watchdog``
+without it               cycles after the last cell moved, with the
+                         pools at 606 and 609 of T_H 616 and both
+                         link inputs in XOFF
 =======================  ===========================================  ============================
 
-The suite (``taskset -c 2,3 make test BLOCK=bm JOBS=2``, the top-level lines
-and the designers' unit lines) took 1 minute 45 seconds on two cores with the
-failing tests stopping at their twentieth error, and 2 minutes 42 seconds in
-an earlier run in which more of them ran to the end. The budget is about 6
+In the deadlock the link inputs hold no shared cells, so their XOFF comes
+from the pool term: each pool reached T_H while its local source filled it.
+The pools then stayed above T_H - HYST_POOL (539), the level for XON,
+because the only way out of each pool is port 1, which the other block's
+XOFF keeps paused.
+
+The suite run above (56 lines, the top-level tests and the unit
+testbenches) took 3 minutes 39 seconds on two cores, with other work on the
+machine. ``lossless`` took 75 seconds of it, and 33 seconds when run alone
+with ``make test BLOCK=bm TEST=lossless JOBS=2``. The budget is about 5
 minutes.
 
 Failing tests
 -------------
 
-Each failing test stays in the suite. ``dv/bm/tests/findings.txt`` gives
-every case with its stimulus, expectation and what was seen.
+Two lines of the suite fail, and each stays in it. ``dv/bm/tests/findings.txt``
+gives every case with its stimulus, expectation and what was seen.
 
-==================================  ===========================================
-Finding                             Tests that fail on it
-==================================  ===========================================
-F1, a malformed packet found at     ``review_b1``
-its sop is not counted
-F2, a double-bit error in the free  ``err_dbe_free``
-FIFO hands out addresses twice
-F3, headroom use raises no XOFF     ``headroom_without_xoff``, ``lossless``,
-                                    ``review_b2``, ``err_headroom``,
-                                    ``soft_reset_traffic``,
-                                    ``deadlock_partition``,
-                                    ``deadlock_watchdog``
-F4, a rejected sop stops its skip   ``err_malformed``, ``random_mix`` at seeds
-at the packet's eop                 3, 6 and 7
-==================================  ===========================================
+=================================  =============================================
+Line                               Reason
+=================================  =============================================
+``top err_cut_xoff 1 layout``      F6: a packet cut at its sop cell raises
+                                   XOFF for a cycle, because the block counts
+                                   its unstored cells before it releases them
+``top random_mix 3 layout x``      F5: a lower priority starts 4 cycles after
+                                   a higher queue's pause has run out; the
+                                   chapter bounds the start of a pause but not
+                                   its end
+=================================  =============================================
 
 Not run
 -------
 
 No SVA build of the top level runs, because the buffer manager has no SVA
 twins of its proofs yet, so no suite line is marked ``sva``. Line and branch
-coverage has not been measured. The testbench builds and runs in Verilator:
-``smoke`` passed there, and ``random_mix`` at seed 1 ran to its checks and
-failed on finding F3 (Verilator draws other random values than the simulator
-from the same seed, and there a lossless priority went to headroom).
-The rest of the suite has not been run in Verilator. Double-bit errors are
-injected in the read data of one read, never in a stored word, so the
-behaviour on a second read of a damaged word is not tested.
+coverage has not been measured. In Verilator (``SIM=verilator``) the 28
+layout lines of the suite were run once, with the bench as it stood before
+``err_cut_xoff`` and ``random_mix_sop_faults`` were added: 26 passed,
+``random_mix 3 layout x`` among them, since Verilator draws other random
+values from the same seed.
+``err_sbe`` and ``err_dbe_free`` failed there. The free FIFO's RAM tap never
+flipped a bit in ``err_sbe``, and in ``err_dbe_free`` its flip showed up as
+a cell-link error, so the taps (a bind with a class inside the module, and a
+``force``) are suspected to work differently in Verilator. This was not
+followed further, and both tests pass in the simulator. The full, pair and
+small lines and the unit testbenches have not been run in Verilator.
+Double-bit errors are injected in the read data of one read, never in a
+stored word, so the behaviour on a second read of a damaged word is not
+tested.
