@@ -218,7 +218,10 @@ pause_time[q] * PORT_QUANTUM(p)``, with ``t_ns_i`` of the same cycle. A
 pause time of 0 ends the pause. Priorities without their enable bit are left
 as they are. A queue is paused while ``t_ns_i`` is below its end. A transfer
 in cycle c stops packets of the paused queues from starting in cycle c+2 and
-later; a packet already started completes.
+later; a packet already started completes. A pause that ends by time lets
+its queue start a packet on ``deq`` from 4 cycles after the first cycle in
+which ``t_ns_i`` reaches its end, and one ended by a pause time of 0 from
+cycle c+2.
 
 Address lifetime
 ~~~~~~~~~~~~~~~~
