@@ -202,3 +202,39 @@ Limits of the proofs
   RAM) that the lane's operation leaves free in that cycle would keep the
   scrubber going without costing a transfer. It needs a second read path and
   a hazard check against write-backs in flight, and is not built.
+
+Buffer manager
+--------------
+
+The buffer manager (``cs_bm_top``) is built at its top level and tested
+there. These items are open.
+
+* ``err_cut_xoff`` fails (marked ``known`` in ``dv/bm/tests/suite.txt``). A
+  lossy 20-cell packet whose sop cell also carries eop is admitted for all of
+  its cells, and the 19 it does not store are released one cycle later, in a
+  slot the ingress keeps free for that. For that one cycle the input's shared
+  use crosses ``T_H_N``, so XOFF goes out for a lossless priority of the
+  input and XON follows a cycle later, and ``XOFF_COUNT`` counts one. The
+  interface chapter asks for the release in the admission's own update. The
+  fix belongs in the accounting, which would take an admission and the
+  release of the same packet in one read-modify-write. Measured by ``make
+  test BLOCK=bm TEST=err_cut_xoff SEED=1``.
+* A double-bit error in the free FIFO can still lead to an address handed out
+  twice in two cases: a fifth word lost inside one unbroken run of takes (the
+  prefetch keeps four spare entries), and pools filled to their limit after
+  addresses were lost, because a lost address is not taken out of the pool
+  sizes. A soft reset after ``BERR_FREE_DBE`` restores every address, and
+  the free list and ingress chapters advise it. Charging lost addresses to the
+  shared pool would close the second case. Found by reasoning while the
+  first case was fixed; ``err_dbe_free`` covers one lost word.
+* The proofs of the block (``make formal BLOCK=bm``), line and branch
+  coverage, and the layout are not in CI yet, and the suite has not been run
+  whole in Verilator (its 28 layout-size lines were, once, before the last
+  testbench changes: 26 passed, and ``err_sbe`` and ``err_dbe_free`` failed
+  because the RAM fault tap does not flip the free FIFO's read data there).
+* The control unit is about half of the block's cells, for its 192 32-bit
+  counters, each with its own incrementer, and its two 4.7 kbit
+  configuration sets. Counters in a RAM with a shared read-modify-write would
+  be smaller.
+* The pause release lands on the 4-cycle bound of the interface with no
+  margin.
