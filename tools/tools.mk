@@ -44,7 +44,15 @@ synth_layout = gatesyn tools/synth.tcl -top $(1) -f $(2) $(addprefix -sdc ,$(3))
 
 # The stock flow with the router as its OpenROAD: $(call pnr_flow,ARGS)
 PNR_ROUTER := /usr/local/bin/laypnr
-pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_ROUTER) $(1)
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_ROUTER) $(PNR_ROUTER_SETTINGS) $(1)
+
+# The clock tree of cs_ctxmem reaches sinks in every channel of the die. Left
+# to its default, laypnr's tree gave the macros their clock early and the
+# flops at 590 to 610 ps (WC). With -max_skew 0 it balances every sink, and
+# leaves that may slew to 80 ps need fewer levels, for 410 to 430 ps.
+ifeq ($(PNR_UNIT),cs_ctxmem)
+PNR_ROUTER_SETTINGS = CTS_ARGS='-sink_clustering_enable -repair_clock_nets -max_skew 0 -max_slew 80'
+endif
 
 # Equivalence of the routed netlist with the RTL. The checker refuses inputs in
 # its own folder, so they sit one folder below it:
