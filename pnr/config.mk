@@ -52,19 +52,21 @@ endif
 
 # cs_ctxmem stands its register files in columns, two facing columns to a
 # channel that holds their pin fan-out, with the die sized around them
-# (README.rst). Its pins stay off M4, the layer of the macro pins, and off
-# the left and right edges, which only M6 could reach across the columns.
+# (README.rst). Its pins stay off M4, the layer of the macro pins. During its
+# rounds the detailed router counts some 15,000 faults between macro pins and
+# the macros' own M4 supply rails, which its final check leaves out, so the
+# rounds never close by their own count and we stop them after 20.
 ifeq ($(PNR_UNIT),cs_ctxmem)
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 403.2 292.8
-export CORE_AREA = 2 2 401.2 290.8
+export DIE_AREA = 0 0 404.6 292.8
+export CORE_AREA = 2 2 402.6 290.8
 export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)ctxmem_macros.tcl
 export PDN_TCL = $(PNR_CONFIG_DIR)ctxmem_pdn.tcl
 export POST_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)ctxmem_ties.tcl
 export IO_PLACER_H = M6
 export IO_PLACER_V = M5 M7
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks -exclude left:* -exclude right:*
 export PLACE_DENSITY = 0.40
+export DETAILED_ROUTE_END_ITERATION = 20
 endif
 
 # Repair every failing endpoint after the clock tree and routing

@@ -1,14 +1,36 @@
 # Register-file columns of cs_ctxmem, see the cs_ctxmem part of README.rst
 
-# Column grid
-set macro_width 8.36
-set macro_height 33.6
-set channel_width 21.6
-set first_column_x 10.0
-set first_row_y 12.0
+# Column grid, in database units
+set block [ord::get_db_block]
+set units [$block getDbUnitsPerMicron]
+proc to_units {microns} {
+  return [expr {round($microns * $::units)}]
+}
+set macro_width [to_units 8.36]
+set macro_height [to_units 33.6]
+set channel_width [to_units 21.6]
+set first_column_x [to_units 10.0]
+set first_row_y [to_units 12.0]
 # One M4 pitch, so that the pins of the two columns of a channel sit on
 # different tracks and each stub can run the whole channel
-set right_column_shift 0.048
+set right_column_shift [to_units 0.048]
+
+# The macro's M4 supply rails start 48 nm inside its pin edge, so any M4 of a
+# pin net that reaches more than 24 nm into the macro is too near the rail.
+# We therefore put the outer edge of every pin on an M5 track, where the
+# landing of a via to M5 ends 1 nm short of that limit, with an M3 track 9 nm
+# (drawn) or 3 nm (mirrored) inside it. With the platform's tracks (M5 every
+# 48 nm from 12 nm, M3 every 36 nm from 9 nm) this repeats every 144 nm.
+set track_period [to_units 0.144]
+set drawn_edge_phase [to_units 0.108]
+set mirrored_edge_phase [to_units 0.012]
+proc snap_up {position phase} {
+  set offset [expr {($position - $phase) % $::track_period}]
+  if {$offset == 0} {
+    return $position
+  }
+  return [expr {$position + $::track_period - $offset}]
+}
 
 # Groups from left to right: the RAM, its slices and the macros per column.
 # Every bank of a slice faces the same channel, so its write data and its
@@ -27,7 +49,6 @@ set groups {
 }
 
 # Macros by RAM, slice and bank
-set block [ord::get_db_block]
 array set regfile {}
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] getName] ne "fakeregfile_128x64"} {
@@ -38,48 +59,48 @@ foreach inst [$block getInsts] {
       $name -> ram bank slice]} {
     error "ctxmem_macros: no RAM, bank and slice in $name"
   }
-  lappend regfile($ram,$slice) [list $bank $name]
+  lappend regfile($ram,$slice) [list $bank $inst]
 }
 
-set group_width [expr {2 * $macro_width + $channel_width}]
+# Left column mirrored so that its pins face the channel, right column as
+# drawn. The columns of neighbouring groups stand back to back, 32 nm apart
+# after snapping.
 set total 0
-set group_index 0
+set next_x $first_column_x
 foreach group $groups {
   lassign $group ram slices per_column
 
-  set names {}
+  set insts {}
   foreach slice $slices {
     foreach entry [lsort -integer -index 0 $regfile($ram,$slice)] {
-      lappend names [lindex $entry 1]
+      lappend insts [lindex $entry 1]
     }
   }
-  if {[llength $names] != 2 * $per_column} {
-    error "ctxmem_macros: group $ram $slices has [llength $names] macros, not [expr {2 * $per_column}]"
+  if {[llength $insts] != 2 * $per_column} {
+    error "ctxmem_macros: group $ram $slices has [llength $insts] macros, not [expr {2 * $per_column}]"
   }
 
-  # Left column mirrored so that its pins face the channel, right column as drawn
-  set group_x [expr {$first_column_x + $group_index * $group_width}]
+  set left_x [expr {[snap_up [expr {$next_x + $macro_width}] $mirrored_edge_phase] - $macro_width}]
+  set right_x [snap_up [expr {$left_x + $macro_width + $channel_width}] $drawn_edge_phase]
+  set next_x [expr {$right_x + $macro_width}]
+
   set placed 0
-  set column 0
-  foreach name $names {
+  foreach inst $insts {
     set row [expr {$placed % $per_column}]
-    if {$row == 0 && $placed > 0} {
-      incr column
-    }
-    if {$column == 0} {
-      set x $group_x
+    if {$placed < $per_column} {
+      set x $left_x
       set y [expr {$first_row_y + $row * $macro_height}]
       set orientation MY
     } else {
-      set x [expr {$group_x + $macro_width + $channel_width}]
+      set x $right_x
       set y [expr {$first_row_y + $row * $macro_height + $right_column_shift}]
       set orientation R0
     }
-    place_macro -macro_name $name -location [list $x $y] -orientation $orientation -exact
+    place_macro -macro_name [$inst getName] -orientation $orientation -exact \
+      -location [list [expr {double($x) / $units}] [expr {double($y) / $units}]]
     incr placed
   }
   incr total $placed
-  incr group_index
 }
 
 set count 0
