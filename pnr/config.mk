@@ -52,10 +52,8 @@ endif
 
 # cs_ctxmem stands its register files in columns, two facing columns to a
 # channel that holds their pin fan-out, with the die sized around them
-# (README.rst). Its pins stay off M4, the layer of the macro pins. During its
-# rounds the detailed router counts some 15,000 faults between macro pins and
-# the macros' own M4 supply rails, which its final check leaves out, so the
-# rounds never close by their own count and we stop them after 10.
+# (README.rst). Its pins stay off M4, the layer of the macro pins. The
+# detailed router stops after 20 rounds, to keep a run within two hours.
 ifeq ($(PNR_UNIT),cs_ctxmem)
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 404.6 292.8
@@ -66,7 +64,7 @@ export POST_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)ctxmem_ties.tcl
 export IO_PLACER_H = M6
 export IO_PLACER_V = M5 M7
 export PLACE_DENSITY = 0.40
-export DETAILED_ROUTE_END_ITERATION = 10
+export DETAILED_ROUTE_END_ITERATION = 20
 endif
 
 # Repair every failing endpoint after the clock tree and routing

@@ -110,3 +110,24 @@ foreach key [array names regfile] {
 if {$total != $count} {
   error "ctxmem_macros: placed $total of $count macros"
 }
+
+# M5 is kept off a strip along every pin edge, 48 nm outside it and 72 nm
+# inside. The router then reaches the pins along M4 and turns onto M3 or M5
+# clear of the macro, because a via landing on a pin came too near the rails.
+set m5 [[[ord::get_db] getTech] findLayer M5]
+set strip_outside [to_units 0.048]
+set strip_inside [to_units 0.072]
+foreach key [array names regfile] {
+  foreach entry $regfile($key) {
+    set inst [lindex $entry 1]
+    set box [$inst getBBox]
+    if {[$inst getOrient] eq "MY"} {
+      set left [expr {[$box xMax] - $strip_inside}]
+      set right [expr {[$box xMax] + $strip_outside}]
+    } else {
+      set left [expr {[$box xMin] - $strip_outside}]
+      set right [expr {[$box xMin] + $strip_inside}]
+    }
+    odb::dbObstruction_create $block $m5 $left [$box yMin] $right [$box yMax]
+  }
+}
