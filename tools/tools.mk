@@ -49,7 +49,7 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(
 # The clock tree of cs_ctxmem reaches sinks in every channel of the die. Left
 # to its default, laypnr's tree gave the macros their clock early and the
 # flops at 590 to 610 ps (WC). With -max_skew 0 it balances every sink, and
-# leaves that may slew to 80 ps need fewer levels, for 410 to 430 ps.
+# leaves that may slew to 80 ps need fewer levels, for 410 to 470 ps.
 ifeq ($(PNR_UNIT),cs_ctxmem)
 PNR_ROUTER_SETTINGS = CTS_ARGS='-sink_clustering_enable -repair_clock_nets -max_skew 0 -max_slew 80'
 endif
