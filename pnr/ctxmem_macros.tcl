@@ -15,12 +15,11 @@ set first_row_y [to_units 12.0]
 # different tracks and each stub can run the whole channel
 set right_column_shift [to_units 0.048]
 
-# The macro's M4 supply rails start 48 nm inside its pin edge, so any M4 of a
-# pin net that reaches more than 24 nm into the macro is too near the rail.
-# We therefore put the outer edge of every pin on an M5 track, where the
-# landing of a via to M5 ends 1 nm short of that limit, with an M3 track 9 nm
-# (drawn) or 3 nm (mirrored) inside it. With the platform's tracks (M5 every
-# 48 nm from 12 nm, M3 every 36 nm from 9 nm) this repeats every 144 nm.
+# The macro's M4 supply rails start 48 nm inside its pin edge. We put the
+# outer edge of every pin on an M5 track, with an M3 track 9 nm (drawn) or
+# 3 nm (mirrored) inside it, so that a wire along M4 ends inside the pin.
+# With the platform's tracks (M5 every 48 nm from 12 nm, M3 every 36 nm from
+# 9 nm) this repeats every 144 nm.
 set track_period [to_units 0.144]
 set drawn_edge_phase [to_units 0.108]
 set mirrored_edge_phase [to_units 0.012]
