@@ -50,6 +50,23 @@ ifeq ($(PNR_UNIT),cs_pacer)
 export CORE_UTILIZATION = 13
 endif
 
+# cs_ctxmem stands its register files in columns, two facing columns to a
+# channel that holds their pin fan-out, with the die sized around them
+# (README.rst). Its pins stay off M4, the layer of the macro pins. The
+# detailed router stops after 20 rounds, to keep a run within two hours.
+ifeq ($(PNR_UNIT),cs_ctxmem)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 404.6 292.8
+export CORE_AREA = 2 2 402.6 290.8
+export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)ctxmem_macros.tcl
+export PDN_TCL = $(PNR_CONFIG_DIR)ctxmem_pdn.tcl
+export POST_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)ctxmem_ties.tcl
+export IO_PLACER_H = M6
+export IO_PLACER_V = M5 M7
+export PLACE_DENSITY = 0.40
+export DETAILED_ROUTE_END_ITERATION = 20
+endif
+
 # Repair every failing endpoint after the clock tree and routing
 export TNS_END_PERCENT = 100
 
