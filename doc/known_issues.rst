@@ -82,22 +82,23 @@ Failing tests and missed targets
 Layout
 ------
 
-* ``make pnr`` does not pass, because ``cs_ctxmem`` does not route. The
-  layout runs unit by unit at 512 aggregates and 2,048 flows
+* ``make pnr`` does not pass, because ``cs_ctxmem`` misses setup at WC on
+  its outputs. The layout runs unit by unit at 512 aggregates and 2,048 flows
   (``pnr/README.rst``). Six units (cs_evq, cs_rate, cs_pacer, cs_rxest,
-  cs_egress, cs_csr) route with every net routed, no router DRC violation,
-  no negative setup slack at WC or hold slack at BC, and a proved
-  equivalence, each by ``make pnr PNR_UNIT=UNIT``. ``cs_ctxmem``, the unit
-  with the 148 register-file macros, ended detailed routing with 22,403
-  violations (metal spacing, end-of-line rules and shorts, 16,701 on M4, the
-  macro pin layer, along the macro edges and the supply straps), so it has
-  no timing figures. Its routed netlist was proved equal to its RTL. That
-  was its second attempt (the first stopped at pin placement), and it ran on
-  the constraints before the budgets of the issue records and write-back
-  were moved; its RTL has not changed since. The next attempt should keep the
-  supply straps and the tie cells of the macros' write-mask pins (9,628 of
-  them) away from the M4 pins, for example with a wider macro halo and
-  channels between the macro columns.
+  cs_egress, cs_csr) pass every check, each by ``make pnr PNR_UNIT=UNIT``.
+  After four attempts (two in earlier rounds, two with the floorplan of
+  macro columns around pin channels, the pin edges kept free of M5 and one
+  tie cell per macro and value), ``cs_ctxmem`` has every net routed, no
+  router DRC violation, hold met at both corners (+26.9 ps WC, +3.8 ps BC)
+  and a proved equivalence, but its worst WC setup slack is -111.2 ps (TNS
+  -750.6 ns) on 16,523 endpoints, all of them output ports, by ``make pnr
+  PNR_UNIT=cs_ctxmem``. No register-to-register path fails. The clock
+  reaches the output registers after about 400 ps of tree, and each output
+  keeps 500 ps of the period under ``pnr/cs_unit.sdc``, so about 610 ps do
+  not fit. The fix is a budget split with the units that read those outputs
+  (cs_rate, cs_pacer, cs_rxest, cs_csr and cs_evq), whose layouts must then
+  be run again, or a clock tree with less insertion delay. The global router
+  left an overflow on M6 (4,090) that detailed routing cleared.
 * The port budgets of the units rest on a top level that balances the units'
   clock trees, which are built apart, and on port delays taken from the
   ideal clock edge, so inputs get hold buffers for the insertion delay
