@@ -49,7 +49,8 @@ reviews of the plan and of later changes are in `doc/design_review.rst`, the
 test plan in `doc/test_plan.rst` and the open items in
 `doc/known_issues.rst`. The proofs are described in `formal/README.rst`,
 coverage in `dv/coverage/README.rst`, the mutants in `dv/mutants/README.rst`
-and the layout in `pnr/README.rst`.
+and the layout in `pnr/README.rst`. The buffer manager has its own
+chapters in `doc/bm/` (see "Buffer manager" below).
 
 ## Building and testing
 
@@ -70,16 +71,19 @@ make pnr                       # layout of every unit at 512 aggregates and 2,04
 make pnr PNR_UNIT=cs_rate      # layout of one unit
 ```
 
-`.ci/run` installs what it needs and runs lint, test, coverage, elab, mutants
-and formal, in that order, and ends with a table of each step's wall and CPU
-time. Top-level tests build the block at the size their suite line names
+`.ci/run` installs what it needs and runs the engine's lint, test, coverage,
+elab and mutants, then the buffer manager's lint, test, elab and mutants
+(`BLOCK=bm`), and last the engine's formal step, and ends with a table of
+each step's wall and CPU time. Top-level tests build the block at the size their suite line names
 (full, layout or small), and only the runs marked `sva` carry the SVA twins
 of the proofs. On two cores (`taskset -c 0,1`, JOBS=2, a fresh clone, an
 empty HOME, six other cores busy) it took 85.6 minutes: lint 1, test 12,
 coverage 46, elab 0, mutants 2 and formal 24 minutes. The two event-queue
 proofs failed there at elaboration, because that clone predates the fix of
 their wrapper, and they add about 15 minutes of CPU time, so the whole run
-takes about 93 minutes on two cores. `make synth`, `make pnr` and `make mutants-equiv` stay
+takes about 93 minutes on two cores. That run predates the buffer
+manager, whose part of the run took about 3 minutes of tests and 2 of mutants
+on this machine under load (not measured on two cores). `make synth`, `make pnr` and `make mutants-equiv` stay
 outside it. The tools that run each step and their versions are listed in
 `tools/README.rst`.
 
@@ -100,10 +104,13 @@ not pass yet, each with its figure below and its entry in
 `doc/known_issues.rst`:
 
 - the layout (`make pnr`): six of the seven units pass, and `cs_ctxmem`,
-  which holds the 148 register-file macros, ends detailed routing with
-  router DRC violations on the macro pin layer;
-- `.ci/run` within 60 minutes on two cores: it takes about 93 minutes there,
-  most of it in the Verilator builds of the coverage step and in the proofs.
+  which holds the 148 register-file macros, now routes with no router DRC
+  violation, every net routed, hold met and its routed netlist proved equal
+  to the RTL, but misses setup at WC by 111.2 ps on its output ports, whose
+  500 ps budget does not hold its clock tree's insertion delay;
+- `.ci/run` within 60 minutes on two cores: it took about 93 minutes there
+  before the buffer manager joined it, most of it in the Verilator builds of
+  the coverage step and in the proofs.
 
 The closed-loop fairness target (`rtt_fair`) is missed as well, by the law
 as the algorithm document writes it, in the design and in two independent
@@ -131,7 +138,7 @@ requirements. Misses are listed in `doc/known_issues.rst`.
 | Clock at the ASAP7 slow corner, netlist as written | 2.5 ns, no negative slack | worst -137.8 ps, total -8.3 ns (missed) | `make synth` |
 | Same, layout estimate of synthesis | no negative slack | +44.1 ps | `make synth` |
 | Size at 4,096 aggregates and 16,384 flows | | 320,563 cells, 58,874 flops, 1,184 register-file macros, 374,598 um2 | `make synth` |
-| Layout of the units at 512 aggregates and 2,048 flows, 2.5 ns | every net routed, no DRC, no negative slack at WC and BC, routed netlist proved equal to the RTL | 6 of 7 units pass, worst setup +23.1 ps (cs_pacer, WC); cs_ctxmem 22,403 router DRC violations (missed) | `make pnr PNR_UNIT=UNIT` |
+| Layout of the units at 512 aggregates and 2,048 flows, 2.5 ns | every net routed, no DRC, no negative slack at WC and BC, routed netlist proved equal to the RTL | 6 of 7 units pass, worst setup +23.1 ps (cs_pacer, WC); cs_ctxmem routed with no DRC violation and proved, WC setup -111.2 ps on its outputs (missed) | `make pnr PNR_UNIT=UNIT` |
 | Gate-level test and reset from X, synthesized layout netlist | pass | both pass (`smoke_send`, and 0 unknown control outputs over 2,249 cycles from X) | `make pnr-gate-test`, `make pnr-reset-x` |
 | Coverage after the listed exclusions | 90 % of lines and branches, every cover point | 100.0 % of lines (2,539), 99.7 % of branches (930 of 933), 66 of 66 cover points | `make coverage` |
 | Mutants | 30 one-line faults, at most two waived | 27 killed, 1 proved equivalent by eqy (m32), 2 waived with reasons (m17, m33) | `make mutants`, `make mutants-equiv` |
@@ -140,3 +147,83 @@ requirements. Misses are listed in `doc/known_issues.rst`.
 
 `make test` runs 84 unit and top-level runs, one of them the closed loop,
 which is listed as a known issue.
+
+## Buffer manager
+
+The buffer manager (`cs_bm_top`, `rtl/bm/`) is the engine's first companion
+block and builds, tests and synthesizes without it. It looks after a shared
+packet buffer in front of the DPU's egress ports: it admits or drops each
+packet at its first cell, hands out cell addresses, links stored packets into
+one queue per egress port and priority, and hands them to the ports. Lossless
+priorities never drop a packet, through 802.1Qbb PFC on Ethernet inputs and
+through buffer credits on credit inputs, and per-input partitioning of the
+shared pool keeps two such blocks that feed each other from deadlocking. The
+datapath keeps the cells themselves at the addresses the block gives out.
+
+```
+ cell_i ──> cs_bm_ingress ── link, append ──> cs_bm_queue <──> cs_bm_egress ──> deq
+ enq_rsp <──   │     ^ address                                   │  ^ port_credit, pfc_rx
+          sop  v     │                                   free    │
+        cs_bm_account  cs_bm_freelist <──────────────────────────┤
+               │ xoff                                            │
+               v                                                 │
+        cs_bm_linkfc <──────────────── free ─────────────────────┘ ──> pfc_tx, credit_tx
+        cs_bm_csr (AXI4-Lite, irq_o): configuration, commands, counters, error log
+```
+
+- 8 inputs (PFC or credit), 8 egress ports, 8 priorities, 8,192 cells of 128
+  bytes, one cell in and one cell out per cycle.
+- Admission per packet at its sop: reserved cells, then the shared pool under
+  `T_H` and the per-input partition limit `T_H_N`, then headroom for
+  lossless priorities; credit inputs against their credits. Cut, overlong and
+  malformed packets end as bad packets or are discarded, and every address
+  comes back.
+- XOFF and XON per input and priority with hysteresis and a headroom term,
+  one PFC request per input with refresh; credit returns summed per priority,
+  with `set` at enable and after a soft reset.
+- Strict priority per port at packet boundaries, round robin among ports,
+  pause timers from `pfc_rx`, port credits.
+- SECDED on the cell-link, packet-link and free-list RAMs; a double-bit error
+  in a link word ends the packet as bad and freezes its queue.
+- Staged configuration with CONFIG_APPLY and its coupling checks, soft reset,
+  counters, occupancy reads, error log and interrupt. The register header is
+  `sw/cs_bm_regs.h`.
+
+The block is described in `doc/bm/`: `specification.rst`, `interface.rst`
+(ports, credits, registers, commands and what happens when requests meet),
+one chapter per unit and `test_plan.rst`. Its review rows are B1 to B9 of
+`doc/design_review.rst`, and its open items are in the "Buffer manager"
+section of `doc/known_issues.rst`. Every make target takes the block as
+`BLOCK=bm`:
+
+```
+make lint BLOCK=bm
+make test BLOCK=bm                          # the block's suite
+make test BLOCK=bm TEST=lossless SEED=1     # one test
+make elab BLOCK=bm
+make mutants BLOCK=bm
+make synth BLOCK=bm                         # full size, slow corner
+make formal BLOCK=bm PROP=addresses         # one proof at 2 inputs, 2 ports, 2 priorities, 32 cells
+```
+
+`.ci/run` runs the block's lint, test, elab and mutants. Its coverage, the
+proofs in CI and the layout are not done yet.
+
+Measured results of the block, each with the make target that measured it
+(`BLOCK=bm` throughout). The targets come from the block's plan.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Throughput, 100,000 cells of 64 to 9,216 bytes, ports returning a credit at once | 1 cell in and 1 out per cycle | 1.000 in, 0.994 out per cycle over 100,063 cells | `make test BLOCK=bm TEST=throughput SEED=1` |
+| Two ports busy | 1 cell out per cycle | 1.000 | `make test BLOCK=bm TEST=review_b7 SEED=1` |
+| One port alone | 0.5 cells per cycle | 0.500 | `make test BLOCK=bm TEST=one_port SEED=1` |
+| `enq_rsp` after the cell | at most 4 cycles | 4 cycles | `make test BLOCK=bm TEST=latency SEED=1` |
+| First `deq` after the eop | at most 9 cycles from the eop's transfer | at most 8 | `make test BLOCK=bm TEST=latency SEED=1` |
+| `pfc_tx` after the crossing `enq_rsp` | at most 6 cycles | at most 2 | `make test BLOCK=bm TEST=latency SEED=1` |
+| Losslessness, congested random traffic | no lossless drop over 1,000,000 cells | 0 lossless drops over 1,000,004 cells, 10,678 lossy packets dropped | `make test BLOCK=bm TEST=lossless SEED=1` |
+| Credit input, 9,216-byte packets | line rate at the stated credits, lower below | 270 credits: 100.0 %; 108 credits: 77.0 % | `make test BLOCK=bm TEST=credit_rate SEED=1` |
+| Two blocks feeding each other, partitioning on | progress | 2,413 to 2,452 cells per 10,000 cycles into each local sink | `make test BLOCK=bm TEST=deadlock_partition SEED=1` |
+| Same, partition limit at the whole pool | the watchdog reports the deadlock | reported at cycle 11,902 | `make test BLOCK=bm TEST=deadlock_watchdog SEED=1` |
+| Clock at the ASAP7 slow corner, netlist as written | 2.5 ns | +85.1 ps | `make synth BLOCK=bm` |
+| Same, layout estimate | no negative slack | +1.0 ps | `make synth BLOCK=bm` |
+| Size at 8,192 cells | | 219,326 cells, 41,172 flops, 192 register-file macros, 86,599 um2 | `make synth BLOCK=bm` |
