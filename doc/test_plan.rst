@@ -749,3 +749,11 @@ Netlist against the old RTL   equivalent                                  111 s
 ============================  ==========================================  ======
 
 The times are wall-clock times on two cores of the shared machine.
+
+Buffer manager
+--------------
+
+The buffer manager has a test plan of its own, :doc:`bm/test_plan`, with its
+testbench, reference model, tests, review rows B1 to B9, measured figures
+and the equivalence runs of its split units. ``make test BLOCK=bm`` runs its
+suite, ``dv/bm/tests/suite.txt``.
