@@ -238,5 +238,6 @@ is read back against the model. The bench also covers the reset values, the
 writes above the configured counts, byte strobes, unknown codes, SOFT_RESET
 and its ``init_done`` window, the statistics counters (with admissions that
 carry ``MAL_CUT`` and ``MAL_LONG``), the occupancy and
-queue reads, a frozen queue with its interrupt, three errors logged in one
+queue reads (entries above the configured counts must read 0 whatever the
+units drive there), a frozen queue with its interrupt, three errors logged in one
 cycle and an overflowing log.

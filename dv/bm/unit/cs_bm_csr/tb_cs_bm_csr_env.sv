@@ -912,12 +912,29 @@ module tb_cs_bm_csr_env
     expect_reg(REG_POOL_USE, 14, "POOL_USE");
     expect_reg(13'('h1700 + 4 * q), 15, "QUEUE_CELLS");
     expect_reg(13'('h1800 + 4 * q), 16, "QUEUE_PACKETS");
+
+    // Entries above the configured counts read 0 whatever the units drive there
+    for (int k = 0; k < 64; k++) begin
+      if (k / 8 >= NI || k % 8 >= NP) begin
+        occ.occupancy[k/8][k%8]    = 14'd21;
+        occ.shared_use[k/8][k%8]   = 14'd22;
+        occ.headroom_use[k/8][k%8] = 14'd23;
+      end
+    end
+    for (int k = NI; k < 8; k++) occ.input_shared[k] = 14'd24;
+    @(negedge clk_i);
     if (NP < 8) begin
       expect_reg(entry_offset('h1000, i, NP), 0, "ADMITTED above the priorities");
       expect_reg(entry_offset('h1400, 0, NP), 0, "OCCUPANCY above the priorities");
+      expect_reg(entry_offset('h1500, 0, NP), 0, "SHARED_USE above the priorities");
+      expect_reg(entry_offset('h1600, 0, NP), 0, "HEADROOM_USE above the priorities");
     end
     if (NI < 8) begin
       expect_reg(13'('h19C0 + 4 * NI), 0, "MALFORMED above the inputs");
+      expect_reg(entry_offset('h1400, NI, 0), 0, "OCCUPANCY above the inputs");
+      expect_reg(entry_offset('h1500, NI, 0), 0, "SHARED_USE above the inputs");
+      expect_reg(entry_offset('h1600, NI, 0), 0, "HEADROOM_USE above the inputs");
+      expect_reg(13'('h1900 + 4 * NI), 0, "INPUT_SHARED above the inputs");
     end
     occ = '0;
     queue_status.cells = '0;
