@@ -283,7 +283,10 @@ writes at several lags around the append, cut packets). Every cell on deq is
 checked for address, sop, eop, length, bad and its free record. It also
 checks the credits, strict priority, pauses, the start latency of a packet
 on an idle port, and the error records after single-bit and double-bit
-errors that it plants in the register file models of both RAMs. A directed
+errors that it plants in the register file models of both RAMs. One phase
+makes a packet link word with a single-bit error the last word read before a
+soft reset, and checks that the word, which the RAM still holds on its output,
+is not reported again after the reset. A directed
 phase ends a pause, by its time and by a frame with a time of 0, at every
 offset from two cycles before to six after the start of a lower packet on
 the same port, and checks that the released queue goes first from four

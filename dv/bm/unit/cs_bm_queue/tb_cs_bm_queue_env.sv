@@ -869,13 +869,8 @@ module tb_cs_bm_queue_env
     check_rest();
   endtask
 
-  // Soft reset under traffic: queues and walks clear, credits and pauses stay
-  task automatic phase_soft_reset();
-    size_mode = 0;
-    ingress_rate = 100;
-    credit_delay = 3;
-    ingress_on = 1'b1;
-    run(PHASE_CYCLES / 2 + $urandom_range(50));
+  // One cycle of soft reset with init_done falling, and the model cleared
+  task automatic soft_reset_pulse();
     @(negedge clk_i);
     cycle++;
     soft_reset = 1'b1;
@@ -897,11 +892,93 @@ module tb_cs_bm_queue_env
     drive();
     #1;
     observe();
+  endtask
+
+  // Soft reset under traffic: queues and walks clear, credits and pauses stay
+  task automatic phase_soft_reset();
+    size_mode = 0;
+    ingress_rate = 100;
+    credit_delay = 3;
+    ingress_on = 1'b1;
+    run(PHASE_CYCLES / 2 + $urandom_range(50));
+    soft_reset_pulse();
     run(CFG.free_delay + 4);
     init_done  = 1'b1;
     ingress_on = 1'b1;
     run(PHASE_CYCLES / 2);
     drain("after soft reset", 20000);
+  endtask
+
+  // The last packet link word read before a soft reset has a single-bit
+  // error. The RAM still holds that word on its output after the reset, which
+  // drops the reads in flight, so no error may be reported until the next read.
+  task automatic phase_reset_after_sbe();
+    int      q;
+    int      sbe_before;
+    packet_c packet;
+
+    // Three one-cell packets wait in queue 0.0 behind a pause
+    q = queue_index(0, 0);
+    port_mask = 1;
+    ingress_input = 0;
+    ingress_rate = 100;
+    quantum[0] = 8'd255;
+    @(negedge clk_i);
+    cycle++;
+    drive();
+    pfc_rx_valid[0] = 1'b1;
+    pfc_rx[0].class_enable = '1;
+    pfc_rx[0].pause_time = '1;
+    for (int r = 0; r < NQ; r++) record_pause(0, r, 16'hffff);
+    #1;
+    observe();
+    repeat (3) begin
+      ingress_on = 1'b1;
+      building[0] = new_packet(0);
+      building[0].prio = 0;
+      building[0].length = CELL_BYTES;
+      building[0].cells = 1;
+      building[0].bad = 1'b0;
+      run(1);
+      ingress_on = 1'b0;
+    end
+    run(APPEND_LAG + 4);
+    if (queue_model[q].size() != 3) begin
+      fail($sformatf("reset after an error: %0d packets queued, not 3", queue_model[q].size()));
+      return;
+    end
+
+    // The middle packet's word is the last one the walk reads
+    packet = queue_model[q][1];
+    flip_addr = packet.addrs[0];
+    flip_mask = bit_mask(PKT_WORD_W, 1);
+    packet.planted = PLANT_PKT_SBE;
+    injected[PLANT_PKT_SBE]++;
+    ->flip_pkt_event;
+
+    sbe_before = sbe_seen[1];
+    @(negedge clk_i);
+    cycle++;
+    drive();
+    pfc_rx_valid[0] = 1'b1;
+    pfc_rx[0].class_enable = '1;
+    pfc_rx[0].pause_time = '0;
+    for (int r = 0; r < NQ; r++) record_pause(0, r, 0);
+    #1;
+    observe();
+    drain("reset after an error", 2000);
+    if (sbe_seen[1] == sbe_before) fail("reset after an error: the planted error was not reported");
+
+    sbe_before = sbe_seen[1];
+    soft_reset_pulse();
+    run(CFG.free_delay + 4);
+    if (sbe_seen[1] != sbe_before) begin
+      fail($sformatf("%0d packet link errors reported after a soft reset with no read",
+                     sbe_seen[1] - sbe_before));
+    end
+    init_done = 1'b1;
+    ingress_input = -1;
+    port_mask = (1 << NP) - 1;
   endtask
 
   // Queues filled behind a pause, then released: the drain rate of the ports
@@ -1058,6 +1135,7 @@ module tb_cs_bm_queue_env
     phase_release();
     if (INJECT) phase_errors();
     phase_soft_reset();
+    if (INJECT) phase_reset_after_sbe();
     if (MEASURE) phase_throughput();
     drain("end", 20000);
     check_rest();
