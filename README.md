@@ -82,8 +82,10 @@ coverage 46, elab 0, mutants 2 and formal 24 minutes. The two event-queue
 proofs failed there at elaboration, because that clone predates the fix of
 their wrapper, and they add about 15 minutes of CPU time, so the whole run
 takes about 93 minutes on two cores. That run predates the buffer
-manager, whose part of the run took about 3 minutes of tests and 2 of mutants
-on this machine under load (not measured on two cores). `make synth`, `make pnr` and `make mutants-equiv` stay
+manager. Its four steps took 3.3 minutes in a run on eight cores shared with
+other work (lint 24 s, test 98 s, elab 2 s, mutants 71 s), and its suite alone
+3 minutes 39 seconds on two cores (`taskset -c 2,3 make test BLOCK=bm
+JOBS=2`); the whole of `.ci/run` was not timed on two cores again. `make synth`, `make pnr` and `make mutants-equiv` stay
 outside it. The tools that run each step and their versions are listed in
 `tools/README.rst`.
 
