@@ -1,0 +1,292 @@
+// Formal harness of cs_bm_ingress: every taken cell is answered exactly three
+// cycles after its take, and every cell presented is taken within the bound
+module fv_bm_answer
+  import cs_bm_pkg::*;
+(
+    input logic                                          clk_i,
+    input logic                                          reset_i,
+    input logic                                          soft_reset_i,
+    input logic                                          init_done_i,
+    input cs_bm_conf_t                                   conf_i,
+    input logic            [          NUM_INPUT_MAX-1:0] input_enable_i,
+    input logic            [BM_CFG_FORMAL.num_input-1:0] cell_valid_i,
+    input cs_bm_cell_t     [BM_CFG_FORMAL.num_input-1:0] cell_i,
+    input logic                                          free_ready_i,
+    input logic            [                 ADDR_W-1:0] free_addr_i,
+    input cs_bm_decision_t                               decision_i,
+    // Choice of the followed cell
+    input logic                                          pick_i,
+    input logic            [                INPUT_W-1:0] pick_input_i
+);
+
+  localparam cs_bm_cfg_t CFG = BM_CFG_FORMAL;
+  localparam int unsigned NI = CFG.num_input;
+  localparam int unsigned NP = CFG.num_port;
+  localparam int unsigned DEPTH = CFG.in_depth;
+  localparam int unsigned CREDIT_W = $clog2(DEPTH + 1);
+  localparam int unsigned INPUT_IDX_W = (NI > 1) ? $clog2(NI) : 1;
+  localparam int unsigned ANSWER_DELAY = 3;
+
+  // A cell has at most DEPTH - 1 cells of its own input ahead of it. Round
+  // robin lets every other input take at most one cell before each of those
+  // and one before the cell itself, so at most DEPTH * NI - 1 takes come
+  // first. One cell is taken in every cycle but a bubble, and a bubble only
+  // follows the take of a sop with eop whose length asks for more cells. The
+  // first cycle after the cell is presented may also be such a bubble, so the
+  // take comes at most 2 * DEPTH * NI cycles after the cell is presented.
+  localparam int unsigned TAKE_MAX = 2 * DEPTH * NI;
+  localparam int unsigned AGE_W = $clog2(TAKE_MAX + 2);
+  localparam int unsigned BUDGET_W = AGE_W + 2;
+
+  // ---------------------------------------------------------------------------
+  // Design and environment
+  // ---------------------------------------------------------------------------
+
+  logic                                              rst_ni;
+  logic                                              running;
+  logic           [            NI-1:0][         3:0] held;
+  logic           [            NI-1:0]               cell_credit;
+  logic                                              enq_rsp_valid;
+  cs_bm_enq_rsp_t                                    enq_rsp;
+  logic                                              free_take;
+  logic           [            NI-1:0][CREDIT_W-1:0] stored;
+  logic           [            NI-1:0]               granted;
+  logic           [            NI-1:0][CREDIT_W-1:0] owed;
+  logic                                              take;
+  logic           [            NI-1:0]               pop;
+  logic           [   INPUT_IDX_W-1:0]               winner;
+  logic           [   INPUT_IDX_W-1:0]               round_robin;
+  logic                                              bubble;
+  logic                                              loaded;
+  logic           [$clog2(NI + 1)-1:0]               load_count;
+  logic                                              stage1_valid;
+  logic           [       INPUT_W-1:0]               stage1_input;
+  logic                                              stage2_valid;
+  logic           [       INPUT_W-1:0]               stage2_input;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  fv_bm_env #(
+      .CFG(CFG)
+  ) u_env (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .reset_i       (reset_i),
+      .soft_reset_i  (soft_reset_i),
+      .init_done_i   (init_done_i),
+      .conf_i        (conf_i),
+      .input_enable_i(input_enable_i),
+      .cell_valid_i  (cell_valid_i),
+      .cell_credit_i (cell_credit),
+      .sender_held_o (held),
+      .port_credit_i ('0),
+      .deq_valid_i   (1'b0),
+      .deq_i         ('0),
+      .port_held_o   (),
+      .running_o     (running)
+  );
+
+  fv_bm_ingress_dut u_dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .soft_reset_i   (soft_reset_i),
+      .init_done_i    (init_done_i),
+      .input_enable_i (input_enable_i),
+      .credit_mode_i  (conf_i.credit_mode),
+      .cell_valid_i   (cell_valid_i),
+      .cell_i         (cell_i),
+      .cell_credit_o  (cell_credit),
+      .enq_rsp_valid_o(enq_rsp_valid),
+      .enq_rsp_o      (enq_rsp),
+      .free_ready_i   (free_ready_i),
+      .free_addr_i    (free_addr_i),
+      .free_take_o    (free_take),
+      .decision_i     (decision_i),
+      .link_wr_valid_o(),
+      .append_valid_o (),
+      .stored_o       (stored),
+      .granted_o      (granted),
+      .owed_o         (owed),
+      .take_o         (take),
+      .pop_o          (pop),
+      .winner_o       (winner),
+      .round_robin_o  (round_robin),
+      .bubble_o       (bubble),
+      .loaded_o       (loaded),
+      .load_count_o   (load_count),
+      .stage1_valid_o (stage1_valid),
+      .stage1_input_o (stage1_input),
+      .stage2_valid_o (stage2_valid),
+      .stage2_input_o (stage2_input)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // The free list has an address whenever one is taken, as the addresses
+  // proof shows on the top level, and never-used ones right after reset.
+  always_comb begin
+    if (rst_ni && (free_take || !loaded)) assume (free_ready_i);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Takes and answers
+  // ---------------------------------------------------------------------------
+
+  logic [ANSWER_DELAY:1]                  take_q;
+  logic [ANSWER_DELAY:1][INPUT_IDX_W-1:0] winner_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q <= '0;
+    end else begin
+      take_q <= {take_q[ANSWER_DELAY-1:1], take};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    winner_q <= {winner_q[ANSWER_DELAY-1:1], winner};
+  end
+
+  // Cells queued per input, counted here
+  logic [NI-1:0][CREDIT_W-1:0] queued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      for (int i = 0; i < NI; i++) begin
+        queued_q[i] <= queued_q[i] + CREDIT_W'(cell_valid_i[i]) - CREDIT_W'(pop[i]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // The followed cell
+  // ---------------------------------------------------------------------------
+
+  logic [INPUT_IDX_W-1:0] pick_input;
+  logic                   start;
+  logic                   following_q;
+  logic                   done_q;
+  logic [INPUT_IDX_W-1:0] input_q;
+  logic [   CREDIT_W-1:0] ahead_q;
+  logic [      AGE_W-1:0] age_q;
+  logic                   taken;
+
+  assign pick_input = INPUT_IDX_W'(pick_input_i);
+  assign start = rst_ni && pick_i && int'(pick_input_i) < NI && cell_valid_i[pick_input]
+      && !following_q && !done_q;
+  assign taken = following_q && pop[input_q] && ahead_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      following_q <= 1'b0;
+      done_q      <= 1'b0;
+      input_q     <= '0;
+      ahead_q     <= '0;
+      age_q       <= '0;
+    end else if (start) begin
+      following_q <= 1'b1;
+      input_q     <= pick_input;
+      ahead_q     <= queued_q[pick_input] - CREDIT_W'(pop[pick_input]);
+      age_q       <= AGE_W'(1);
+    end else if (following_q) begin
+      if (taken) begin
+        following_q <= 1'b0;
+        done_q      <= 1'b1;
+      end else begin
+        if (pop[input_q]) ahead_q <= ahead_q - 1'b1;
+        if (age_q != '1) age_q <= age_q + 1'b1;
+      end
+    end
+  end
+
+  // Takes that may still come before the followed cell: every cell ahead of
+  // it, and for every other input one take for each of those and one more if
+  // round robin reaches that input before the followed one
+  function automatic int unsigned distance(logic [INPUT_IDX_W-1:0] from,
+                                           logic [INPUT_IDX_W-1:0] to);
+    return (to >= from) ? int'(to) - int'(from) : int'(to) + NI - int'(from);
+  endfunction
+
+  logic [BUDGET_W-1:0] takes_left;
+  logic [BUDGET_W-1:0] budget;
+
+  always_comb begin
+    takes_left = BUDGET_W'(ahead_q) * BUDGET_W'(NI);
+    for (int j = 0; j < NI; j++) begin
+      if (INPUT_IDX_W'(j) != input_q && distance(
+              round_robin, INPUT_IDX_W'(j)
+          ) < distance(
+              round_robin, input_q
+          )) begin
+        takes_left = takes_left + 1'b1;
+      end
+    end
+    budget = BUDGET_W'(age_q) + BUDGET_W'(bubble) + 2 * takes_left;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    if (rst_ni) begin
+      // Answer exactly three cycles after each take, for that take's input
+      assert (enq_rsp_valid == take_q[ANSWER_DELAY]);
+      if (enq_rsp_valid) assert (enq_rsp.input_idx == INPUT_W'(winner_q[ANSWER_DELAY]));
+
+      // Take within the bound
+      if (taken) assert (age_q <= AGE_W'(TAKE_MAX));
+      if (following_q) assert (budget <= BUDGET_W'(TAKE_MAX));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lemmas
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    if (rst_ni) begin
+      // Stages hold the takes of the last two cycles
+      assert (stage1_valid == take_q[1]);
+      assert (stage2_valid == take_q[2]);
+      if (stage1_valid) assert (stage1_input == INPUT_W'(winner_q[1]));
+      if (stage2_valid) assert (stage2_input == INPUT_W'(winner_q[2]));
+
+      // Start-up: the addresses ahead are loaded one a cycle, then the
+      // queues are granted in the first cycle of init_done
+      assert (loaded == (u_env.init_count_q >= NI));
+      if (!loaded) assert (load_count == ($clog2(NI + 1))'(u_env.init_count_q));
+      if (running) assert (loaded);
+      for (int i = 0; i < NI; i++) begin
+        if (granted[i]) assert (running);
+        assert (stored[i] == queued_q[i]);
+        if (granted[i]) begin
+          assert ((CREDIT_W + 4)'(owed[i]) + (CREDIT_W + 4)'(cell_credit[i])
+              + (CREDIT_W + 4)'(held[i]) + (CREDIT_W + 4)'(stored[i])
+              == (CREDIT_W + 4)'(DEPTH));
+        end else begin
+          assert (owed[i] == '0);
+          assert (!cell_credit[i]);
+          assert (held[i] == '0);
+          assert (stored[i] == '0);
+        end
+      end
+      if (bubble) assert (take_q[1]);
+
+      // The followed cell is still queued behind the cells ahead of it
+      if (following_q) begin
+        assert (int'(input_q) < NI);
+        assert (ahead_q < stored[input_q]);
+        assert (granted[input_q]);
+      end
+    end
+  end
+
+`ifdef FV_COVER
+  // Every wait up to the bound, each reached from reset or not at all
+  always_comb begin
+    if (rst_ni) for (int k = 1; k <= TAKE_MAX; k++) cover (taken && age_q == AGE_W'(k));
+  end
+`endif
+
+endmodule
