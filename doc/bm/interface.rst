@@ -267,7 +267,9 @@ request while any priority is in XOFF. A change while a request waits
 updates the waiting request. The XOFF latency is bounded: with the channel
 ready, ``pfc_tx_valid_o`` rises at most 6 cycles after the ``enq_rsp`` of the
 sop whose admission made the XOFF condition true, which is at most 8 cycles
-after the admission itself.
+after the admission itself. XON has no stated bound, because nothing is sized
+by it: the request follows the ``deq`` that made every XON condition true
+within a few cycles, as the XOFF request does.
 
 Credits
 ~~~~~~~
@@ -279,7 +281,8 @@ priority while the channel is busy, and the waiting transfer's count may grow
 until it is taken. Priorities with a sum take turns.
 
 When a credit input is enabled (its ``INPUT_ENABLE`` bit goes from 0 to 1),
-and for every enabled credit input after a soft reset, the block sends one
+and for every enabled credit input after a soft reset (possibly while
+``init_done_o`` is still low), the block sends one
 transfer with ``set`` high for each priority below ``num_prio``, priorities
 in increasing order, carrying ``CREDITS(i,p)``. These replace whatever the
 sender holds. Increments summed before a set are dropped, and no increment
@@ -310,11 +313,13 @@ the three cycles before the soft reset still gets its ``enq_rsp``, whose
 ``drop`` may then be either value, and any address it got is reclaimed with
 the free list. ``IRQ_STATUS`` and ``IRQ_ENABLE`` are kept.
 
-The block cannot tell the cells that a credit input sent before it received
-the ``set`` from later ones, and returns their credits by the usual rules, so
-a sender that keeps sending across a soft reset can end up holding more than
-``CREDITS``. Senders are expected to stop before software issues a soft
-reset and to wait for the ``set``.
+The cells that an input discards after a soft reset, up to its next sop,
+return no credit, because the ``set`` already gives the sender its whole
+allocation. The block cannot tell the other cells that a credit input sent
+before it received the ``set`` from later ones, and returns their credits by
+the usual rules, so a sender that keeps sending across a soft reset can end
+up holding more than ``CREDITS``. Senders are expected to stop before
+software issues a soft reset and to wait for the ``set``.
 
 Register map
 ------------

@@ -20,6 +20,9 @@ class cs_bm_model;
   cs_bm_in_state_e state[NUM_INPUT_MAX];
   cs_bm_packet current[NUM_INPUT_MAX];
   longint unsigned packet_serial;
+  // Discarding up to the next sop after a soft reset, which returns no credit
+  bit reset_skip[NUM_INPUT_MAX];
+
 
   // Queues
   cs_bm_packet queue[NUM_QUEUE_MAX][$];
@@ -35,7 +38,6 @@ class cs_bm_model;
   logic [ADDR_W-1:0] link_faults[$];
   logic [ADDR_W-1:0] packet_faults[$];
   longint unsigned t_ns_at[8];
-  bit check_priority;
 
   // Releases that a later admission may or may not count
   release_t pending[$];
@@ -57,6 +59,8 @@ class cs_bm_model;
   longint unsigned dbe_pkt;
   longint unsigned dbe_free;
   longint unsigned lost_cells;
+  // Cells of frozen queues, which stay stored until a soft reset
+  longint unsigned frozen_cells;
   cs_bm_log_entry_t log[$];
   longint unsigned log_dropped;
   logic [2:0] irq_status;
@@ -68,16 +72,12 @@ class cs_bm_model;
   // Totals for the tests
   longint unsigned lossless_drops;
   longint unsigned lossy_drops;
-  longint unsigned cells_stored;
-  longint unsigned cells_sent;
-  longint unsigned packets_sent;
 
   function new(cs_bm_cfg_t cfg);
     this.cfg = cfg;
     staged = new(cfg);
     active = new(cfg);
     acct = new();
-    check_priority = 1;
     reset();
   endfunction
 
@@ -96,9 +96,6 @@ class cs_bm_model;
     packet_serial = 0;
     lossless_drops = 0;
     lossy_drops = 0;
-    cells_stored = 0;
-    cells_sent = 0;
-    packets_sent = 0;
     window_choice = 0;
     window_ambiguous = 0;
     window_guessed = 0;
@@ -108,6 +105,7 @@ class cs_bm_model;
   // SOFT_RESET keeps both sets, the enables, the pauses and the port credits
   function void soft_reset();
     clear_state(IN_SKIP);
+    for (int i = 0; i < NUM_INPUT_MAX; i++) reset_skip[i] = 1;
   endfunction
 
   function void clear_state(cs_bm_in_state_e input_state);
@@ -115,6 +113,7 @@ class cs_bm_model;
     acct.eval_all(active);
     for (int i = 0; i < NUM_INPUT_MAX; i++) begin
       state[i] = input_state;
+      reset_skip[i] = 0;
       current[i] = null;
       headroom_ovf[i] = 0;
       credit_viol[i] = 0;
@@ -145,6 +144,7 @@ class cs_bm_model;
     dbe_pkt = 0;
     dbe_free = 0;
     lost_cells = 0;
+    frozen_cells = 0;
     log.delete();
     log_dropped = 0;
   endfunction
@@ -240,7 +240,7 @@ class cs_bm_model;
   // among the outcomes that differ
   function bit admit(int unsigned i, int unsigned p, int unsigned n, bit seen_drop);
     cs_bm_acct trial[$];
-    cs_bm_decision_t decision[$];
+    cs_bm_admission_t decision[$];
     int unsigned fits[$];
     int unsigned chosen;
     bit differ;
@@ -277,7 +277,7 @@ class cs_bm_model;
     return record_decision(i, p, decision[chosen]);
   endfunction
 
-  function bit record_decision(int unsigned i, int unsigned p, cs_bm_decision_t d);
+  function bit record_decision(int unsigned i, int unsigned p, cs_bm_admission_t d);
     int unsigned k = 8 * i + p;
     if (acct.admitted(d)) begin
       admitted[k]++;
@@ -288,6 +288,9 @@ class cs_bm_model;
       DROP_LOSSY: lossy_drops++;
       DROP_HEADROOM: begin
         lossless_drops++;
+        if (lossless_drops <= 10) $display("model: lossless drop of input %0d priority %0d: XOFF %0d, headroom %0d of %0d, shared %0d, input shared %0d of %0d, pool %0d of %0d",
+                 i, p, acct.xoff[k], acct.hdr[k], active.headroom[k], acct.shr[k],
+                 acct.in_shared[i], active.t_h_n, acct.pool, active.t_h);
         headroom_ovf[i]++;
         log_error(BERR_HEADROOM, MAL_NONE, i, p, 1);
       end
@@ -312,19 +315,19 @@ class cs_bm_model;
     if (state[i] == IN_STORED) begin
       packet = current[i];
       if (c.sop) begin
-        count_malformed(i, MAL_SOP_INSIDE, packet.prio, 0);
+        count_malformed(i, MAL_SOP_INSIDE, c.prio, 1);
         discard_credit(i, c.prio);
         append(i, 1, cycle);
         state[i] = IN_SKIP;
         return 1;
       end
-      store(packet, addr);
+      packet.addrs.push_back(addr);
       if (c.eop) begin
-        if (packet.addrs.size() < packet.cells) count_malformed(i, MAL_CUT, packet.prio, 1);
+        if (packet.addrs.size() < packet.cells) count_malformed(i, MAL_CUT, c.prio, 1);
         append(i, packet.addrs.size() < packet.cells, cycle);
         state[i] = IN_BETWEEN;
       end else if (packet.addrs.size() == packet.cells) begin
-        count_malformed(i, MAL_LONG, packet.prio, 1);
+        count_malformed(i, MAL_LONG, c.prio, 1);
         append(i, 1, cycle);
         state[i] = IN_SKIP;
       end
@@ -332,7 +335,7 @@ class cs_bm_model;
     end
     if (state[i] == IN_DROPPED) begin
       if (c.sop) begin
-        count_malformed(i, MAL_SOP_INSIDE, c.prio, 0);
+        count_malformed(i, MAL_SOP_INSIDE, c.prio, 1);
         discard_credit(i, c.prio);
         state[i] = IN_SKIP;
       end else if (c.eop) state[i] = IN_BETWEEN;
@@ -340,11 +343,13 @@ class cs_bm_model;
     end
 
     // Between packets, or discarding up to the next sop
+    if (c.sop) reset_skip[i] = 0;
     if (!c.sop) begin
-      if (state[i] == IN_SKIP) discard_credit(i, c.prio);
-      else if (!enable[i]) disabled_drops[i]++;
+      if (state[i] == IN_SKIP) begin
+        if (!reset_skip[i]) discard_credit(i, c.prio);
+      end else if (!enable[i]) disabled_drops[i]++;
       else begin
-        count_malformed(i, MAL_NO_SOP, c.prio, 0);
+        count_malformed(i, MAL_NO_SOP, c.prio, 1);
         discard_credit(i, c.prio);
       end
       return 1;
@@ -357,11 +362,13 @@ class cs_bm_model;
     if (c.length < MIN_LEN || c.length > cfg.max_len) begin
       count_malformed(i, MAL_LENGTH, c.prio, 1);
       discard_credit(i, c.prio);
+      state[i] = IN_SKIP;
       return 1;
     end
     if (c.port >= cfg.num_port || c.prio >= cfg.num_prio) begin
-      count_malformed(i, MAL_INDEX, c.prio, 0);
+      count_malformed(i, MAL_INDEX, c.prio, 1);
       discard_credit(i, c.prio < cfg.num_prio ? c.prio : 0);
+      state[i] = IN_SKIP;
       return 1;
     end
     n = (c.length + CELL_BYTES - 1) / CELL_BYTES;
@@ -379,7 +386,7 @@ class cs_bm_model;
     packet.bad = 0;
     current[i] = packet;
     state[i] = IN_STORED;
-    store(packet, addr);
+    packet.addrs.push_back(addr);
     if (c.eop) begin
       if (n > 1) count_malformed(i, MAL_CUT, c.prio, 1);
       append(i, n > 1, cycle);
@@ -392,17 +399,13 @@ class cs_bm_model;
     return 0;
   endfunction
 
-  function void store(cs_bm_packet packet, logic [ADDR_W-1:0] addr);
-    packet.addrs.push_back(addr);
-    cells_stored++;
-  endfunction
-
   // Releases older than the window are in every later decision
   function void end_cycle(longint unsigned cycle);
     while (pending.size() > 0 && pending[0].cycle + 1 <= cycle) begin
       acct.release_cell(active, pending[0].input_idx, pending[0].prio);
       void'(pending.pop_front());
     end
+    acct.eval_dirty(active);
   endfunction
 
   // Apply every release at once, for checks at rest
@@ -484,7 +487,7 @@ class cs_bm_model;
       if (surely_paused(q, cycle))
         bm_error($sformatf("packet started on queue %0d (port %0d priority %0d) while it is paused",
                            q, port, d.prio));
-      if (check_priority) check_strict(port, d.prio, cycle);
+      check_strict(port, d.prio, cycle);
       in_packet[port] = 1;
       sending[port] = queue[q][0];
       sent_index[port] = 0;
@@ -519,7 +522,6 @@ class cs_bm_model;
     pending.push_back('{cycle, packet.input_idx, packet.prio});
     if (active.credit_mode[packet.input_idx]) owed[8*packet.input_idx+packet.prio]++;
     queue_cells[8*packet.port+packet.prio]--;
-    cells_sent++;
     sent_index[port]++;
     if (cut) begin
       freeze(8 * packet.port + packet.prio, 1, packet.addrs.size() - sent_index[port], BERR_LINK_DBE);
@@ -530,7 +532,6 @@ class cs_bm_model;
       void'(queue[8*packet.port+packet.prio].pop_front());
       in_packet[port] = 0;
       last_eop[port] = cycle;
-      packets_sent++;
       // A failed packet link behind this packet freezes the queue before the next one
       foreach (packet_faults[f]) if (packet_faults[f] == packet.addrs[0]) begin
         packet_faults.delete(f);
@@ -547,6 +548,7 @@ class cs_bm_model;
     int unsigned lost = rest;
     for (int k = first; k < queue[q].size(); k++) lost += queue[q][k].addrs.size();
     lost_cells += lost;
+    frozen_cells += lost;
     frozen[q] = 1;
     irq_status[2] = 1;
     if (code == BERR_LINK_DBE) dbe_link++;
@@ -576,16 +578,12 @@ class cs_bm_model;
   function void free_fault();
     dbe_free++;
     lost_cells++;
-    log_error(BERR_FREE_DBE, MAL_NONE, 0, 0, 0);
+    log_error(BERR_FREE_DBE, MAL_NONE, 0, 0, 1);
   endfunction
 
   // -------------------------------------------------------------------------
   // Registers
   // -------------------------------------------------------------------------
-
-  function int unsigned queued_packets(int unsigned q);
-    return queue[q].size();
-  endfunction
 
   function bit any_frozen();
     foreach (frozen[q]) if (frozen[q]) return 1;
@@ -683,13 +681,19 @@ class cs_bm_model;
       return '0;
     end
     e = log[0];
-    mask = e.code == BERR_FREE_DBE ? 32'h8F00_0000 : 32'h8F07_0000;
+    mask = 32'h8F07_0000;
     if (e.code == BERR_MALFORMED) mask |= 32'h0070_0000;
     if (e.prio_known) mask |= 32'h0000_7000;
-    if (e.count_known) begin
-      data = {2'b00, 14'(e.count), 16'd0};
-      data_mask = 32'h3FFF_0000;
-    end
+    // Input errors carry no data, a free-list error its slot, a frozen
+    // queue the cells lost
+    case (e.code)
+      BERR_HEADROOM, BERR_CREDIT, BERR_MALFORMED: data_mask = 32'hFFFF_FFFF;
+      BERR_FREE_DBE: data_mask = 32'hFFFF_E000;
+      default: begin
+        data = {2'b00, 14'(e.count), 16'd0};
+        data_mask = 32'h3FFF_0000;
+      end
+    endcase
     return {1'b1, 3'b000, 4'(e.code), 1'b0, 3'(e.kind), 1'b0, 3'(e.where), 1'b0, 3'(e.prio), 12'd0};
   endfunction
 

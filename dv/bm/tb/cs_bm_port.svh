@@ -8,10 +8,11 @@ class cs_bm_port;
   int unsigned depth;
   int unsigned held;
   int unsigned to_grant;
+  // Credits the block holds beyond a depth that was lowered
+  int unsigned debt;
   int unsigned drain_per_1000;
   int unsigned accumulated;
   bit hold;
-  longint unsigned credits_given;
   longint unsigned cells_received;
   cs_bm_deq_t drained[$];
   bit keep_drained;
@@ -29,16 +30,23 @@ class cs_bm_port;
   function void reset();
     held = 0;
     to_grant = depth;
+    debt = 0;
     accumulated = 0;
-    credits_given = 0;
     cells_received = 0;
     fifo.delete();
     drained.delete();
   endfunction
 
+  // A lower depth takes back credits not yet granted, and keeps back the
+  // rest from the cells that drain
   function void set_depth(int unsigned value);
     if (value > 255) value = 255;
     if (value > depth) to_grant += value - depth;
+    else if (depth - value <= to_grant) to_grant -= depth - value;
+    else begin
+      debt += depth - value - to_grant;
+      to_grant = 0;
+    end
     depth = value;
   endfunction
 
@@ -46,7 +54,7 @@ class cs_bm_port;
     held++;
     cells_received++;
     fifo.push_back(d);
-    if (held > depth)
+    if (held > depth + debt)
       bm_error($sformatf("port %0d: %0d cells in a transmit FIFO of %0d", index, held, depth));
   endfunction
 
@@ -57,14 +65,14 @@ class cs_bm_port;
       if (accumulated >= 1000) begin
         accumulated -= 1000;
         held--;
-        to_grant++;
+        if (debt > 0) debt--;
+        else to_grant++;
         if (keep_drained) drained.push_back(fifo[0]);
         void'(fifo.pop_front());
       end
     end else if (held == 0) accumulated = 0;
     if (init_done && to_grant > 0) begin
       to_grant--;
-      credits_given++;
       return 1;
     end
     return 0;

@@ -49,6 +49,8 @@ class cs_bm_source;
   // Link partner
   bit credit_mode;
   int credits[NUM_PRIO_MAX];
+  // A credit sender starts nothing of a priority until its set has come
+  bit set_seen[NUM_PRIO_MAX];
   int unsigned credit_limit[NUM_PRIO_MAX];
   int unsigned credit_slack;
   longint unsigned pause_until[NUM_PRIO_MAX];
@@ -60,11 +62,8 @@ class cs_bm_source;
   int unsigned budget_x4;
   int unsigned throttle_pct;
   bit hold;
-  bit freeze;
-  bit ordered;
   pfc_due_t pfc_due[$];
   credit_due_t credit_due[$];
-  longint unsigned sets_seen;
 
   // Packets and cells
   cs_bm_send packets[$];
@@ -77,7 +76,6 @@ class cs_bm_source;
 
   longint unsigned packets_started;
   longint unsigned cells_presented;
-  longint unsigned first_cycle;
   longint unsigned last_cycle;
 
   function new(int unsigned index, virtual cs_bm_dut_if vif, int unsigned depth,
@@ -94,8 +92,6 @@ class cs_bm_source;
     rate_x4 = 0;
     throttle_pct = 0;
     hold = 0;
-    freeze = 0;
-    ordered = 0;
     credit_slack = 0;
     reset();
   endfunction
@@ -104,6 +100,7 @@ class cs_bm_source;
     channel_credits = 0;
     for (int p = 0; p < NUM_PRIO_MAX; p++) begin
       credits[p] = 0;
+      set_seen[p] = 0;
       credit_limit[p] = 0;
       pause_until[p] = 0;
     end
@@ -115,11 +112,14 @@ class cs_bm_source;
     on_wire_at.delete();
     driving_valid = 0;
     budget_x4 = 0;
-    sets_seen = 0;
     packets_started = 0;
     cells_presented = 0;
-    first_cycle = 0;
     last_cycle = 0;
+  endfunction
+
+  // The input was disabled or soft reset: wait for new sets
+  function void await_sets();
+    for (int p = 0; p < NUM_PRIO_MAX; p++) set_seen[p] = 0;
   endfunction
 
   function void push(cs_bm_send packet);
@@ -160,7 +160,7 @@ class cs_bm_source;
   function bit may_start(cs_bm_send packet, logic [63:0] t_ns, longint unsigned cycle);
     if (packet.at > cycle) return 0;
     if (credit_mode && !packet.ignore_credits)
-      return credits[packet.prio] >= int'(packet.cells > cells_for(packet.length) ? packet.cells
+      return set_seen[packet.prio % NUM_PRIO_MAX] && credits[packet.prio % NUM_PRIO_MAX] >= int'(packet.cells > cells_for(packet.length) ? packet.cells
                                                    : cells_for(packet.length));
     return !paused(packet.prio, t_ns);
   endfunction
@@ -168,9 +168,8 @@ class cs_bm_source;
   // Next packet: the first that may start, keeping each priority's order
   function void pick(logic [63:0] t_ns, longint unsigned cycle);
     bit blocked[NUM_PRIO_MAX];
-    int unsigned scan = ordered ? 1 : 16;
     foreach (blocked[p]) blocked[p] = 0;
-    for (int k = 0; k < packets.size() && k < scan; k++) begin
+    for (int k = 0; k < packets.size() && k < 16; k++) begin
       cs_bm_send packet = packets[k];
       if (blocked[packet.prio % NUM_PRIO_MAX]) continue;
       if (may_start(packet, t_ns, cycle)) begin
@@ -205,7 +204,7 @@ class cs_bm_source;
       cs_bm_credit_t credit = credit_due[0].credit;
       if (credit.set) begin
         credits[credit.prio] = credit.count;
-        sets_seen++;
+        set_seen[credit.prio] = 1;
       end else credits[credit.prio] += credit.count;
       if (credits[credit.prio] > int'(credit_limit[credit.prio] + credit_slack))
         bm_error($sformatf("input %0d: the sender holds %0d credits of priority %0d, its allocation is %0d",
@@ -215,8 +214,8 @@ class cs_bm_source;
 
     // Launch
     if (rate_x4 > 0 && budget_x4 < 4 * 2 * (CELL_BYTES + 20)) budget_x4 += rate_x4;
-    if (!hold && !freeze && current == null && on_wire.size() <= out_delay + 1) pick(t_ns, cycle);
-    if (current != null && !freeze && on_wire.size() <= out_delay + 1) begin
+    if (!hold && current == null && on_wire.size() <= out_delay + 1) pick(t_ns, cycle);
+    if (current != null && on_wire.size() <= out_delay + 1) begin
       int unsigned cost = 4 * (cell_bytes(current, cell_index) + (cell_index == 0 ? 20 : 0));
       if (rate_x4 == 0 || budget_x4 >= cost) begin
         cs_bm_cell_rec_t rec;
@@ -239,7 +238,7 @@ class cs_bm_source;
     end
 
     // Present
-    driving_valid = !freeze && on_wire.size() > 0 && on_wire_at[0] <= cycle && channel_credits > 0
+    driving_valid = on_wire.size() > 0 && on_wire_at[0] <= cycle && channel_credits > 0
         && (throttle_pct == 0 || $urandom_range(99) >= throttle_pct);
     if (driving_valid) begin
       driving = on_wire.pop_front();
@@ -247,7 +246,6 @@ class cs_bm_source;
       driving.cycle = cycle;
       channel_credits--;
       cells_presented++;
-      if (first_cycle == 0) first_cycle = cycle;
       last_cycle = cycle;
       vif.cell_valid[index] = 1;
       vif.cell_in[index].sop = driving.sop;

@@ -33,31 +33,17 @@ class cs_bm_test;
 
   // Figures of the run
   virtual function void report();
-    $display("%s: %0d cells taken, %0d sent, %0d lossy and %0d lossless packets dropped, admission window: %0d decided by the drop flag, %0d guessed",
+    $display("%s: %0d cells taken, %0d sent, %0d lossy and %0d lossless packets dropped, %0d PFC requests repeated as refresh, admission window: %0d decided by the drop flag, %0d guessed",
              env.name, env.enq_count, env.deq_count, env.model.lossy_drops,
-             env.model.lossless_drops, env.model.window_ambiguous, env.model.window_guessed);
-  endfunction
-
-  // A set that keeps the reset values but for the changes a test makes
-  function cs_bm_set current_set();
-    return env.model.active.copy();
+             env.model.lossless_drops, env.refreshes, env.model.window_ambiguous,
+             env.model.window_guessed);
+    if (peer != null)
+      $display("%s: %0d cells taken, %0d sent, %0d PFC requests repeated as refresh", peer.name,
+               peer.enq_count, peer.deq_count, peer.refreshes);
   endfunction
 
   function int unsigned all_inputs();
     return (1 << cfg.num_input) - 1;
-  endfunction
-
-  // Random packets of the given lengths from one input
-  function void random_packets(int unsigned input_idx, int unsigned count, int unsigned low,
-                               int unsigned high, logic [NUM_PRIO_MAX-1:0] prios,
-                               logic [NUM_PORT_MAX-1:0] ports);
-    for (int n = 0; n < count; n++) begin
-      int unsigned prio;
-      int unsigned port;
-      do prio = $urandom_range(cfg.num_prio - 1); while (!prios[prio]);
-      do port = $urandom_range(cfg.num_port - 1); while (!ports[port]);
-      env.send(input_idx, prio, port, random_length(low, high));
-    end
   endfunction
 
   task settle(longint unsigned limit = 200_000);

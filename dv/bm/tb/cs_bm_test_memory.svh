@@ -8,9 +8,9 @@ class cs_bm_test_memory extends cs_bm_test;
     cs_bm_ram_tap tap;
     string words[$];
     case (which)
-      "link": words = '{"u_queue", "cell_link"};
-      "packet": words = '{"u_queue", "pkt_link"};
-      default: words = '{"u_freelist"};
+      "link": words = '{"u_queue", "u_link_ram"};
+      "packet": words = '{"u_queue", "u_pkt_ram"};
+      default: words = '{"u_freelist", "u_ram"};
     endcase
     tap = find_tap(words);
     if (tap == null) begin
@@ -155,6 +155,7 @@ class cs_bm_test_err_dbe_free extends cs_bm_test_memory;
     if (free == null) return;
     env.set_enable(all_inputs());
     use_every_address();
+    $display("err_dbe_free: free FIFO read armed in cycle %0d", env.cycle);
     free.arm(0, 1, 128'h3 << 5);
     for (int i = 0; i < cfg.num_input; i++) env.send(i, 0, i % cfg.num_port, 3000);
     settle();

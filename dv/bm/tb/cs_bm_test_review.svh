@@ -25,10 +25,13 @@ class cs_bm_test_review_b1 extends cs_bm_test;
       item.cells = 5;
       item.eop_last = 0;
       env.send(i, prio, port, 700);
-      // Zero length, then a sop and eop on one cell of a longer packet
+      // Zero length, then a sop and eop on one cell of a longer packet, and
+      // a one-cell packet run long from its sop
       env.send(i, prio, port, 0);
       item = env.packet(i, prio, port, 600);
       item.cells = 1;
+      item = env.packet(i, prio, port, 100);
+      item.cells = 3;
       // A good packet behind them all
       env.send(i, prio, port, 500);
     end
@@ -60,9 +63,9 @@ class cs_bm_test_review_b2 extends cs_bm_test;
     env.source[0].react_delay = 30;
     env.pfc_rx(2, 8'b0000_1000, 16'hFFFF);
     env.wait_cycles(4);
-    for (int n = 0; n < 60; n++) begin
-      env.send(0, 1, 1, random_length(64, cfg.max_len / 2));
-      env.send(0, 3, 2, random_length(64, cfg.max_len / 2));
+    for (int n = 0; n < 200; n++) begin
+      env.send(0, 1, 1, random_length(64, 384));
+      env.send(0, 3, 2, random_length(64, 384));
     end
     // Priority 1 drains; priority 3 stays in XOFF while its headroom holds cells
     env.watchdog_limit = 0;
@@ -101,6 +104,7 @@ class cs_bm_test_review_b3 extends cs_bm_test;
     env.command(BCMD_CONFIG_APPLY, status);
     if (status[7:0] != BST_CREDITS) bm_error($sformatf("review_b3: status %0d, expected BST_CREDITS", status[7:0]));
     s.credits[8+2] = max_cells;
+    fit_thresholds(s, cfg.num_input - 1);
     configure(s, 8'h03);
     for (int n = 0; n < 6; n++) env.send(1, n % cfg.num_prio, n % cfg.num_port, cfg.max_len);
     for (int n = 0; n < 4; n++) env.send(0, 0, 1, cfg.max_len);
@@ -341,6 +345,42 @@ class cs_bm_test_headroom_without_xoff extends cs_bm_test;
     if (env.model.lossless_drops != 0)
       bm_error("headroom_without_xoff: lossless packets dropped although the link partner obeys PFC");
     pause_all(0);
+    env.watchdog_limit = 20_000;
+    settle();
+    env.final_check();
+  endtask
+
+endclass
+
+// PFC refresh: an XOFF held far longer than the pause it sends. The partner
+// resumes when a pause runs out, so each refresh must come before that, or
+// the headroom overflows.
+class cs_bm_test_pfc_refresh extends cs_bm_test;
+
+  virtual function string name();
+    return "pfc_refresh";
+  endfunction
+
+  virtual task body();
+    int unsigned hold_cycles = 20_000;
+    cs_bm_set s = pfc_set(8'b0000_0100, 2 * cells_for(cfg.max_len) + 16, 0, 8'h01);
+    s.xoff[2] = 8;
+    s.xon[2] = 0;
+    s.pause_quanta = 100;
+    s.refresh_ns = 400;
+    configure(s, all_inputs());
+    env.source[0].quantum_ns = 6;
+    env.pfc_rx(3, 8'b0000_0100, 16'hFFFF);
+    env.wait_cycles(4);
+    for (int n = 0; n < 200; n++) env.send(0, 2, 3, 256);
+    env.watchdog_limit = 0;
+    env.wait_cycles(hold_cycles);
+    $display("pfc_refresh: %0d requests repeated in %0d ns with a refresh interval of %0d ns",
+             env.refreshes, hold_cycles * 5 / 2, s.refresh_ns);
+    if (env.refreshes < hold_cycles * 5 / 2 / s.refresh_ns - 2)
+      bm_error("pfc_refresh: too few refreshes");
+    if (env.model.lossless_drops != 0) bm_error("pfc_refresh: lossless packets were dropped");
+    env.pfc_rx(3, 8'b0000_0100, 0);
     env.watchdog_limit = 20_000;
     settle();
     env.final_check();
