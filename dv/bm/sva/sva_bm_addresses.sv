@@ -193,7 +193,7 @@ module sva_bm_addresses
 
   // Every address the shadow calls free is in the free list or counted as
   // lost to a double-bit error, and every queue holds the cells the shadow
-  // put there (the cell on deq is no longer counted by its queue)
+  // put there. A queue counts its cell on deq until the cycle after the deq.
   addresses_conserved_a :
   assert property (disable iff (!rst_ni || soft_reset) free_count == list_count)
   else $error("%0d addresses free, the free list holds %0d", free_count, list_count);
@@ -233,10 +233,10 @@ bind cs_bm_top sva_bm_addresses #(
     .free_valid     (free_valid),
     .free           (free),
     .queue_status   (queue_status),
-    .fresh          (u_freelist.fresh_q),
+    .fresh          (u_freelist.fresh),
     .fill           (u_freelist.fill_q),
     .pending        (u_freelist.pending_q),
-    .prefetch_count (u_freelist.prefetch_count_q),
+    .prefetch_count (u_freelist.prefetch_count),
     .delay_count    (u_freelist.delay_count),
     .lost_count     (u_freelist.lost_q)
 );
