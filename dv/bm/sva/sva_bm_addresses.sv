@@ -201,13 +201,17 @@ module sva_bm_addresses
   for (genvar q = 0; q < NUM_QUEUE_MAX; q++) begin : g_queue
     addresses_queued_a :
     assert property (disable iff (!rst_ni || soft_reset)
-        queued_count[q] == int'(queue_status.cells[q])
-        + int'(deq_valid_o && queue_of(
-        deq_o.port, deq_o.prio
-    ) == QUEUE_W'(q)))
+        queued_count[q] == int'(queue_status.cells[q]))
     else
       $error(
-          "queue %0d holds %0d cells, the shadow %0d", q, queue_status.cells[q], queued_count[q]
+          "queue %0d holds %0d cells, the shadow %0d",
+          q,
+          $sampled(
+              queue_status.cells[q]
+          ),
+          $sampled(
+              queued_count[q]
+          )
       );
   end
 

@@ -19,9 +19,9 @@ module sva_bm_answer
 
   // A cell has at most in_depth - 1 cells of its own input ahead of it, and
   // round robin lets every other input take one cell before each of them and
-  // before the cell itself. One cell is taken per cycle from the cycle after
-  // it is presented.
-  localparam int unsigned TAKE_MAX = CFG.in_depth * CFG.num_input;
+  // before the cell itself. A cell is taken in every cycle but the one after
+  // the take of a sop with eop whose length asks for more cells.
+  localparam int unsigned TAKE_MAX = 2 * CFG.in_depth * CFG.num_input;
   localparam int unsigned ANSWER_DELAY = 3;
   localparam int unsigned ANSWER_MAX = TAKE_MAX + ANSWER_DELAY;
 
@@ -72,7 +72,7 @@ module sva_bm_answer
         end
       end
       for (int n = 0; n < NUM_INPUT; n++) begin
-        if (init_done_o) foreach (waiting[n][k]) waiting[n][k]++;
+        if (init_done_o) for (int k = 0; k < waiting[n].size(); k++) waiting[n][k]++;
         if (cell_valid_i[n]) waiting[n].push_back(0);
       end
     end

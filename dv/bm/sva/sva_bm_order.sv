@@ -222,7 +222,7 @@ module sva_bm_order
           void'(sent_age[n].pop_front());
           void'(expected[n].pop_front());
         end
-        foreach (sent_age[n][k]) sent_age[n][k]++;
+        for (int k = 0; k < sent_age[n].size(); k++) sent_age[n][k]++;
         if (sent_age[n].size() != 0 && sent_age[n][0] > MATCH_WAIT) begin
           unmatched_q <= 1'b1;
           detail_q <= $sformatf(
