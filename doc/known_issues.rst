@@ -82,22 +82,23 @@ Failing tests and missed targets
 Layout
 ------
 
-* ``make pnr`` does not pass, because ``cs_ctxmem`` does not route. The
-  layout runs unit by unit at 512 aggregates and 2,048 flows
+* ``make pnr`` does not pass, because ``cs_ctxmem`` misses setup at WC on
+  its outputs. The layout runs unit by unit at 512 aggregates and 2,048 flows
   (``pnr/README.rst``). Six units (cs_evq, cs_rate, cs_pacer, cs_rxest,
-  cs_egress, cs_csr) route with every net routed, no router DRC violation,
-  no negative setup slack at WC or hold slack at BC, and a proved
-  equivalence, each by ``make pnr PNR_UNIT=UNIT``. ``cs_ctxmem``, the unit
-  with the 148 register-file macros, ended detailed routing with 22,403
-  violations (metal spacing, end-of-line rules and shorts, 16,701 on M4, the
-  macro pin layer, along the macro edges and the supply straps), so it has
-  no timing figures. Its routed netlist was proved equal to its RTL. That
-  was its second attempt (the first stopped at pin placement), and it ran on
-  the constraints before the budgets of the issue records and write-back
-  were moved; its RTL has not changed since. The next attempt should keep the
-  supply straps and the tie cells of the macros' write-mask pins (9,628 of
-  them) away from the M4 pins, for example with a wider macro halo and
-  channels between the macro columns.
+  cs_egress, cs_csr) pass every check, each by ``make pnr PNR_UNIT=UNIT``.
+  After four attempts (two in earlier rounds, two with the floorplan of
+  macro columns around pin channels, the pin edges kept free of M5 and one
+  tie cell per macro and value), ``cs_ctxmem`` has every net routed, no
+  router DRC violation, hold met at both corners (+26.9 ps WC, +3.8 ps BC)
+  and a proved equivalence, but its worst WC setup slack is -111.2 ps (TNS
+  -750.6 ns) on 16,523 endpoints, all of them output ports, by ``make pnr
+  PNR_UNIT=cs_ctxmem``. No register-to-register path fails. The clock
+  reaches the output registers after about 400 ps of tree, and each output
+  keeps 500 ps of the period under ``pnr/cs_unit.sdc``, so about 610 ps do
+  not fit. The fix is a budget split with the units that read those outputs
+  (cs_rate, cs_pacer, cs_rxest, cs_csr and cs_evq), whose layouts must then
+  be run again, or a clock tree with less insertion delay. The global router
+  left an overflow on M6 (4,090) that detailed routing cleared.
 * The port budgets of the units rest on a top level that balances the units'
   clock trees, which are built apart, and on port delays taken from the
   ideal clock edge, so inputs get hold buffers for the insertion delay
@@ -202,3 +203,39 @@ Limits of the proofs
   RAM) that the lane's operation leaves free in that cycle would keep the
   scrubber going without costing a transfer. It needs a second read path and
   a hazard check against write-backs in flight, and is not built.
+
+Buffer manager
+--------------
+
+The buffer manager (``cs_bm_top``) is built at its top level and tested
+there. These items are open.
+
+* ``err_cut_xoff`` fails (marked ``known`` in ``dv/bm/tests/suite.txt``). A
+  lossy 20-cell packet whose sop cell also carries eop is admitted for all of
+  its cells, and the 19 it does not store are released one cycle later, in a
+  slot the ingress keeps free for that. For that one cycle the input's shared
+  use crosses ``T_H_N``, so XOFF goes out for a lossless priority of the
+  input and XON follows a cycle later, and ``XOFF_COUNT`` counts one. The
+  interface chapter asks for the release in the admission's own update. The
+  fix belongs in the accounting, which would take an admission and the
+  release of the same packet in one read-modify-write. Measured by ``make
+  test BLOCK=bm TEST=err_cut_xoff SEED=1``.
+* A double-bit error in the free FIFO can still lead to an address handed out
+  twice in two cases: a fifth word lost inside one unbroken run of takes (the
+  prefetch keeps four spare entries), and pools filled to their limit after
+  addresses were lost, because a lost address is not taken out of the pool
+  sizes. A soft reset after ``BERR_FREE_DBE`` restores every address, and
+  the free list and ingress chapters advise it. Charging lost addresses to the
+  shared pool would close the second case. Found by reasoning while the
+  first case was fixed; ``err_dbe_free`` covers one lost word.
+* The proofs of the block (``make formal BLOCK=bm``), line and branch
+  coverage, and the layout are not in CI yet, and the suite has not been run
+  whole in Verilator (its 28 layout-size lines were, once, before the last
+  testbench changes: 26 passed, and ``err_sbe`` and ``err_dbe_free`` failed
+  because the RAM fault tap does not flip the free FIFO's read data there).
+* The control unit is about half of the block's cells, for its 192 32-bit
+  counters, each with its own incrementer, and its two 4.7 kbit
+  configuration sets. Counters in a RAM with a shared read-modify-write would
+  be smaller.
+* The pause release lands on the 4-cycle bound of the interface with no
+  margin.

@@ -87,6 +87,13 @@ an uncontended cell is answered in *c* + 4. The append of a packet comes with
 the answer of its last stored cell. For a packet whose eop is presented in
 cycle *c* and taken at once, the queues see the append in *c* + 4.
 
+Stage 0 is a module of its own, ``cs_bm_ingress_arb``, with the cell queues,
+their credits and the round-robin arbiter. It hands ``cs_bm_ingress`` the
+take, the winning input and the cell at the head of its queue. The packet
+phases, the cell outcomes and the functions that classify a cell in stage 1
+are in ``cs_bm_ingress_pkg``, and ``cs_bm_ingress`` keeps stages 1 and 2, the
+packet state of every input and the outputs.
+
 Credits
 -------
 
@@ -103,7 +110,7 @@ Buffer Overflow").
 Packet state
 ------------
 
-Stage 1 keeps, per input, one of four phases and the packet in progress:
+Stage 1 keeps, per input, one of three phases and the packet in progress:
 
 =======================  ====================================================
 Phase                    Meaning
@@ -113,7 +120,6 @@ Phase                    Meaning
                          to the next sop, with or without a credit return
 ``PH_PACKET``            inside a packet whose sop went to admission: its port,
                          priority, length, cells and the cells seen so far
-``PH_DROP_MALFORMED``    inside a packet whose sop was malformed
 =======================  ====================================================
 
 Stage 2 keeps, per input, whether the packet in progress was stored (the
@@ -134,17 +140,25 @@ The cell outcomes are the interface's table. In terms of the phases:
   drop, a sop with a length outside 64 to ``max_len`` is ``MAL_LENGTH``, one
   with a port or priority out of range is ``MAL_INDEX`` (the length is
   checked first), and any other sop goes to admission and starts a packet.
-  A non-sop cell is discarded silently in ``PH_SKIP``, and in ``PH_IDLE`` is
-  a disabled drop or ``MAL_NO_SOP``.
+  After ``MAL_LENGTH`` or ``MAL_INDEX`` the input goes to ``PH_SKIP`` with
+  credit returns, whether the sop had eop or not. Its length cannot be
+  trusted, so we do not look for the eop that it would give. A non-sop cell
+  is discarded silently in ``PH_SKIP``, and in ``PH_IDLE`` is a disabled
+  drop or ``MAL_NO_SOP``.
 * In ``PH_PACKET`` of a stored packet, cells are stored up to the last one.
   An eop before it cuts the packet (``MAL_CUT``), the last cell without eop
   ends it as overlong (``MAL_LONG``, then ``PH_SKIP``), and a sop ends it
   (``MAL_SOP_INSIDE``, the sop discarded, then ``PH_SKIP``). Each of these
   appends the stored cells as a bad packet, and a cut or a sop also
   releases the cells not stored.
-* In ``PH_PACKET`` of a dropped packet, and in ``PH_DROP_MALFORMED``, cells
-  are discarded to the eop, and a sop is ``MAL_SOP_INSIDE`` and leads to
-  ``PH_SKIP``.
+* In ``PH_PACKET`` of a packet dropped at admission, cells are discarded
+  to the eop without a credit return, and a sop is ``MAL_SOP_INSIDE`` and
+  leads to ``PH_SKIP``.
+
+For example, a sop of length 20 on three cells, the third with eop, and
+then a cell without sop: the sop is ``MAL_LENGTH``, the other three cells
+are discarded in ``PH_SKIP`` without further events, and on a credit input
+all four give their credit back.
 
 A packet whose sop is also its last cell needs no later cell to end it. A
 sop with eop and more than one cell is admitted and cut at once, and a
@@ -243,8 +257,11 @@ their cells, and the inputs restart in ``PH_SKIP``.
 **A reset in mid-traffic.** The queues, the credits and every state clear,
 and cells in flight are lost without an answer.
 
-**The free list empty.** It cannot be while the pools add up, as the free
-list chapter shows. The RTL asserts it.
+**The free list empty.** It cannot be while the pools add up and no word
+of the free FIFO has been lost, as the free list chapter shows, so the
+ingress takes an address without looking at ``free_ready_i``. The free list
+covers up to four lost words in a run of takes, but not pools that are full
+after a loss (see "Errors" in :doc:`freelist`). The RTL asserts it.
 
 Assertions
 ----------
@@ -278,8 +295,9 @@ address), the link write, the append, the event, the error and the credit
 return. It also checks that a cell with nothing else queued or presented is
 taken in the cycle after it came, and that no sender ever holds more than
 ``in_depth`` credits. The packets include every malformed case of the table,
-sops cut at once, lengths and indexes out of range, sparse phases and
-phases at full rate. A hard reset comes in mid-traffic.
+sops cut at once, lengths and indexes out of range (half of them followed
+by a stray cell without sop, which must be skipped silently), sparse phases
+and phases at full rate. A hard reset comes in mid-traffic.
 
 Synthesis
 ---------
@@ -293,14 +311,15 @@ the path from a free at the input through the accounting's free split
 (32,832 cells, 5,262 flops, 64 register-file macros, 22,421 um2). The worst
 path inside the group has +109.1 ps, from the record in flight through the
 admission decision into the ingress's packet state. Alone, with the same
-constraints on every port, the units have:
+constraints on every port (``make synth BLOCK=bm SYNTH_TOP=cs_bm_account``
+and so on), the units have:
 
 =================  ==========  ======  =====  ======  ===========
 Unit               Slack (ps)  Cells   Flops  Macros  Area (um2)
 =================  ==========  ======  =====  ======  ===========
-cs_bm_account      +19.6       22,520  3,361  0       3,528
-cs_bm_ingress      +173.6      5,977   1,550  0       867
-cs_bm_freelist     +898.2      2,104   354    64      17,908
+cs_bm_account      +79.6       22,578  3,361  0       3,538
+cs_bm_ingress      +166.1      5,963   1,549  0       865
+cs_bm_freelist     +820.2      2,342   409    64      17,939
 =================  ==========  ======  =====  ======  ===========
 
 The first version missed by 129 ps in the group. The sums of the

@@ -218,7 +218,10 @@ pause_time[q] * PORT_QUANTUM(p)``, with ``t_ns_i`` of the same cycle. A
 pause time of 0 ends the pause. Priorities without their enable bit are left
 as they are. A queue is paused while ``t_ns_i`` is below its end. A transfer
 in cycle c stops packets of the paused queues from starting in cycle c+2 and
-later; a packet already started completes.
+later; a packet already started completes. A pause that ends by time lets
+its queue start a packet on ``deq`` from 4 cycles after the first cycle in
+which ``t_ns_i`` reaches its end, and one ended by a pause time of 0 from
+cycle c+2.
 
 Address lifetime
 ~~~~~~~~~~~~~~~~
@@ -493,7 +496,8 @@ the occupancy of their inputs, so a soft reset is the way back. Its
 In a log entry of an input error (``BERR_HEADROOM``, ``BERR_CREDIT``,
 ``BERR_MALFORMED``), ``LOG_INFO[14:12]`` is the priority field of the cell
 that caused it and ``LOG_DATA`` is 0. In a ``BERR_FREE_DBE`` entry the input
-or port field and the priority are 0 and ``LOG_DATA[12:0]`` is the slot. The log
+or port field, the priority and ``LOG_DATA[29:16]`` are 0 and
+``LOG_DATA[12:0]`` is the slot. The log
 holds ``CFG.log_depth`` (16) entries. An error that finds it full is
 counted in ``LOG_DROPPED`` and sets ``IRQ_STATUS[1]``. ``IRQ_STATUS[0]`` is
 set at every logged error. ``irq_o`` is high while any enabled

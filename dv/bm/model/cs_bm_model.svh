@@ -20,6 +20,10 @@ class cs_bm_model;
   cs_bm_in_state_e state[NUM_INPUT_MAX];
   cs_bm_packet current[NUM_INPUT_MAX];
   longint unsigned packet_serial;
+  // Packet and cell index that the last stored cell joined. A cell without
+  // sop can complete the packet before it, whose tag it then takes.
+  longint unsigned stored_packet;
+  int unsigned stored_index;
   // Discarding up to the next sop after a soft reset, which returns no credit
   bit reset_skip[NUM_INPUT_MAX];
 
@@ -72,6 +76,8 @@ class cs_bm_model;
   // Totals for the tests
   longint unsigned lossless_drops;
   longint unsigned lossy_drops;
+  longint unsigned reset_skipped;
+  longint unsigned reset_skipped_credit;
 
   function new(cs_bm_cfg_t cfg);
     this.cfg = cfg;
@@ -96,6 +102,8 @@ class cs_bm_model;
     packet_serial = 0;
     lossless_drops = 0;
     lossy_drops = 0;
+    reset_skipped = 0;
+    reset_skipped_credit = 0;
     window_choice = 0;
     window_ambiguous = 0;
     window_guessed = 0;
@@ -322,6 +330,8 @@ class cs_bm_model;
         return 1;
       end
       packet.addrs.push_back(addr);
+      stored_packet = packet.id;
+      stored_index = packet.addrs.size() - 1;
       if (c.eop) begin
         if (packet.addrs.size() < packet.cells) count_malformed(i, MAL_CUT, c.prio, 1);
         append(i, packet.addrs.size() < packet.cells, cycle);
@@ -347,6 +357,10 @@ class cs_bm_model;
     if (!c.sop) begin
       if (state[i] == IN_SKIP) begin
         if (!reset_skip[i]) discard_credit(i, c.prio);
+        else begin
+          reset_skipped++;
+          if (active.credit_mode[i] && enable[i]) reset_skipped_credit++;
+        end
       end else if (!enable[i]) disabled_drops[i]++;
       else begin
         count_malformed(i, MAL_NO_SOP, c.prio, 1);
@@ -387,6 +401,8 @@ class cs_bm_model;
     current[i] = packet;
     state[i] = IN_STORED;
     packet.addrs.push_back(addr);
+    stored_packet = packet.id;
+    stored_index = 0;
     if (c.eop) begin
       if (n > 1) count_malformed(i, MAL_CUT, c.prio, 1);
       append(i, n > 1, cycle);

@@ -306,7 +306,8 @@ class cs_bm_env;
       bm_error($sformatf("%s: enq_rsp of input %0d drop %0d, expected %0d (sop %0d eop %0d prio %0d port %0d length %0d, cell %0d of packet %0d)",
                          name, i, rsp.drop, expected, rec.sop, rec.eop, rec.prio, rec.port, rec.length,
                          rec.index, rec.packet));
-    else if (!rsp.drop) cellmem.write(rsp.addr, cell_tag(i, rec.packet, rec.index), cycle);
+    else if (!rsp.drop)
+      cellmem.write(rsp.addr, cell_tag(i, model.stored_packet, model.stored_index), cycle);
   endfunction
 
   // An input with a cell queued waits for at most one cell of every other input
@@ -694,7 +695,7 @@ class cs_bm_env;
     for (int i = 0; i < cfg.num_input; i++)
       for (int p = 0; p < cfg.num_prio; p++) begin
         logic [12:0] k4 = 13'(4 * (8 * i + p));
-        if (s.min[8*i+p] != model.staged.min[8*i+p]) write_ok(REG_MIN + k4, s.min[8*i+p]);
+        if (s.reserved[8*i+p] != model.staged.reserved[8*i+p]) write_ok(REG_MIN + k4, s.reserved[8*i+p]);
         if (s.headroom[8*i+p] != model.staged.headroom[8*i+p])
           write_ok(REG_HEADROOM + k4, s.headroom[8*i+p]);
         if (s.credits[8*i+p] != model.staged.credits[8*i+p])
