@@ -119,20 +119,20 @@ module fv_bm_account_dut
   assign pool_new_o           = u_account.pool_new;
 
   for (genvar i = 0; i < CFG.num_input; i++) begin : g_take
-    assign take_select_o[i] = u_account.take_select_q[i];
+    assign take_select_o[i] = u_account.u_decide.take_select_q[i];
   end
-  assign take_input_select_o     = u_account.take_input_select_q;
-  assign take_cells_o            = u_account.take_cells_q;
-  assign take_op_match_input_o   = u_account.take_op_match_input_q;
-  assign take_op_match_o         = u_account.take_op_match_q;
-  assign take_free_match_input_o = u_account.take_free_match_input_q;
-  assign take_free_match_o       = u_account.take_free_match_q;
-  assign target_input_o          = u_account.target_input_q;
-  assign target_prio_o           = u_account.target_prio_q;
-  assign release_count_o         = u_account.release_count_q;
-  assign op_match_input_o        = u_account.op_match_input_q;
-  assign op_match_o              = u_account.op_match_q;
-  assign free_match_input_o      = u_account.free_match_input_q;
-  assign free_match_o            = u_account.free_match_q;
+  assign take_input_select_o     = u_account.u_decide.take_input_select_q;
+  assign take_cells_o            = u_account.u_decide.take_cells_q;
+  assign take_op_match_input_o   = u_account.u_decide.take_op_match_input_q;
+  assign take_op_match_o         = u_account.u_decide.take_op_match_q;
+  assign take_free_match_input_o = u_account.u_decide.take_free_match_input_q;
+  assign take_free_match_o       = u_account.u_decide.take_free_match_q;
+  assign target_input_o          = u_account.u_decide.target_input_q;
+  assign target_prio_o           = u_account.u_decide.target_prio_q;
+  assign release_count_o         = u_account.u_decide.release_count_q;
+  assign op_match_input_o        = u_account.u_decide.op_match_input_q;
+  assign op_match_o              = u_account.u_decide.op_match_q;
+  assign free_match_input_o      = u_account.u_decide.free_match_input_q;
+  assign free_match_o            = u_account.u_decide.free_match_q;
 
 endmodule

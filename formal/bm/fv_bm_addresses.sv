@@ -64,7 +64,7 @@ module fv_bm_addresses
   logic                [ DELAY_STAGES-1:0] delay_valid;
   logic                [      FRESH_W-1:0] fill;
   logic                [              1:0] pending;
-  logic                [              2:0] prefetch_count;
+  logic                [              3:0] prefetch_count;
 
   /* verilator lint_off PINCONNECTEMPTY */
   fv_bm_env #(

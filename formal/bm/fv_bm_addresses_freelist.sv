@@ -22,29 +22,33 @@ module fv_bm_addresses_freelist
   localparam int unsigned DELAY_STAGES = (D > 0) ? D : 1;
   localparam int unsigned AGE_W = $clog2(CFG.free_delay + 1);
   localparam int unsigned COUNT_W6 = $clog2(NC + 1) + 1;
+  // Depth of the free list's prefetch buffer
+  localparam int unsigned PREFETCH_DEPTH = 8;
+  localparam int unsigned PREFETCH_PTR_W = $clog2(PREFETCH_DEPTH);
+  localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
 
   // ---------------------------------------------------------------------------
   // Design and environment
   // ---------------------------------------------------------------------------
 
-  logic                                rst_ni;
-  logic                                ready;
-  logic [      ADDR_W-1:0]             addr;
-  logic                                err_valid;
-  logic [     FRESH_W-1:0]             fresh;
-  logic [DELAY_STAGES-1:0]             delay_valid;
-  logic [DELAY_STAGES-1:0][ADDR_W-1:0] delay_addr;
-  logic [      SLOT_W-1:0]             write_slot;
-  logic [      SLOT_W-1:0]             read_slot;
-  logic [     FRESH_W-1:0]             fill;
-  logic [          NC-1:0][ADDR_W-1:0] slot_addr;
-  logic [             1:0]             pending;
-  logic [             1:0][ADDR_W-1:0] pending_addr;
-  logic [             3:0][ADDR_W-1:0] prefetch;
-  logic [             1:0]             prefetch_head;
-  logic [             1:0]             prefetch_tail;
-  logic                                ram_read;
-  logic [             2:0]             prefetch_count;
+  logic                                    rst_ni;
+  logic                                    ready;
+  logic [          ADDR_W-1:0]             addr;
+  logic                                    err_valid;
+  logic [         FRESH_W-1:0]             fresh;
+  logic [    DELAY_STAGES-1:0]             delay_valid;
+  logic [    DELAY_STAGES-1:0][ADDR_W-1:0] delay_addr;
+  logic [          SLOT_W-1:0]             write_slot;
+  logic [          SLOT_W-1:0]             read_slot;
+  logic [         FRESH_W-1:0]             fill;
+  logic [              NC-1:0][ADDR_W-1:0] slot_addr;
+  logic [                 1:0]             pending;
+  logic [                 1:0][ADDR_W-1:0] pending_addr;
+  logic [  PREFETCH_DEPTH-1:0][ADDR_W-1:0] prefetch;
+  logic [  PREFETCH_PTR_W-1:0]             prefetch_head;
+  logic [  PREFETCH_PTR_W-1:0]             prefetch_tail;
+  logic                                    ram_read;
+  logic [PREFETCH_COUNT_W-1:0]             prefetch_count;
 
   fv_bm_freelist_dut u_dut (
       .clk_i           (clk_i),
@@ -142,8 +146,8 @@ module fv_bm_addresses_freelist
   // ---------------------------------------------------------------------------
 
   logic [NC-1:0] slot_live;
-  logic [   3:0] prefetch_live;
-  localparam int unsigned PLACES = NC + D + 2 + 4;
+  logic [PREFETCH_DEPTH-1:0] prefetch_live;
+  localparam int unsigned PLACES = NC + D + 2 + PREFETCH_DEPTH;
 
   logic [  PLACES-1:0]             place_live;
   logic [  PLACES-1:0][ADDR_W-1:0] place_addr;
@@ -157,9 +161,9 @@ module fv_bm_addresses_freelist
       offset = SLOT_W'(s) - read_slot;
       slot_live[s] = ({1'b0, offset} < fill) || (fill == FRESH_W'(NC));
     end
-    for (int k = 0; k < 4; k++) begin
-      logic [1:0] place;
-      place = 2'(k) - prefetch_head;
+    for (int k = 0; k < PREFETCH_DEPTH; k++) begin
+      logic [PREFETCH_PTR_W-1:0] place;
+      place = PREFETCH_PTR_W'(k) - prefetch_head;
       prefetch_live[k] = {1'b0, place} < prefetch_count;
     end
     for (int s = 0; s < NC; s++) begin
@@ -174,7 +178,7 @@ module fv_bm_addresses_freelist
       place_live[NC+D+r] = pending[r];
       place_addr[NC+D+r] = pending_addr[r];
     end
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < PREFETCH_DEPTH; k++) begin
       place_live[NC+D+2+k] = prefetch_live[k];
       place_addr[NC+D+2+k] = prefetch[k];
     end
@@ -212,10 +216,11 @@ module fv_bm_addresses_freelist
       // Pointers and counts
       assert (fresh <= FRESH_W'(NC));
       assert (fill <= FRESH_W'(NC));
-      assert (prefetch_count <= 3'd4);
+      assert (prefetch_count <= PREFETCH_COUNT_W'(PREFETCH_DEPTH));
       assert (write_slot == SLOT_W'(int'(read_slot) + int'(fill)));
-      assert (3'(prefetch_count) + 3'(pending[0]) + 3'(pending[1]) <= 3'd4);
-      assert (prefetch_tail == prefetch_head + 2'(prefetch_count));
+      assert ((PREFETCH_COUNT_W + 1)'(prefetch_count) + (PREFETCH_COUNT_W + 1)'(pending[0])
+          + (PREFETCH_COUNT_W + 1)'(pending[1]) <= (PREFETCH_COUNT_W + 1)'(PREFETCH_DEPTH));
+      assert (prefetch_tail == prefetch_head + PREFETCH_PTR_W'(prefetch_count));
       assert (ram_read == pending[0]);
 
       // The never-used counter has handed out every address that is now in
@@ -244,7 +249,7 @@ module fv_bm_addresses_freelist
       for (int r = 0; r < 2; r++) begin
         if (place_watched[NC+D+r]) assert (age_q >= AGE_W'(D + 2 + r));
       end
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < PREFETCH_DEPTH; k++) begin
         if (place_watched[NC+D+2+k]) assert (age_q == AGE_W'(CFG.free_delay));
       end
     end

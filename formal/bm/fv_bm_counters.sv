@@ -192,12 +192,6 @@ module fv_bm_counters
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Reserved cells of the set, apart because min is a word the formatter
-  // takes for an operator
-  logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0] conf_i_min;
-
-  assign conf_i_min = conf_i.min;
-
   // Configurations of the tasks. The pools and levels are constants, so the
   // solver compares the counts with fixed limits.
   always_comb begin
@@ -206,8 +200,8 @@ module fv_bm_counters
     // classes and a shared pool that each input may fill only partly
     assume (conf_i.credit_mode[1:0] == 2'b00);
     assume (conf_i.lossless[0][1:0] == 2'b01 && conf_i.lossless[1][1:0] == 2'b10);
-    assume (conf_i_min[0][0] == 14'd2 && conf_i_min[0][1] == 14'd1);
-    assume (conf_i_min[1][0] == 14'd0 && conf_i_min[1][1] == 14'd1);
+    assume (conf_i.reserved[0][0] == 14'd2 && conf_i.reserved[0][1] == 14'd1);
+    assume (conf_i.reserved[1][0] == 14'd0 && conf_i.reserved[1][1] == 14'd1);
     assume (conf_i.headroom[0][0] == 14'd4 && conf_i.headroom[1][1] == 14'd3);
     assume (conf_i.t_h == 14'd12 && conf_i.t_h_n == 14'd8);
 `endif
@@ -215,7 +209,7 @@ module fv_bm_counters
     // Input 0 PFC with a lossless priority, input 1 a credit input
     assume (conf_i.credit_mode[1:0] == 2'b10);
     assume (conf_i.lossless[0][1:0] == 2'b10);
-    assume (conf_i_min[0][0] == 14'd3 && conf_i_min[0][1] == 14'd0);
+    assume (conf_i.reserved[0][0] == 14'd3 && conf_i.reserved[0][1] == 14'd0);
     assume (conf_i.headroom[0][1] == 14'd4);
     assume (conf_i.credits[1][0] == 14'd5 && conf_i.credits[1][1] == 14'd4);
     assume (conf_i.t_h == 14'd10 && conf_i.t_h_n == 14'd6);
@@ -365,7 +359,7 @@ module fv_bm_counters
     credit      = conf_i.credit_mode[ti];
     lossless    = conf_i.lossless[ti][tp];
     reserved    = widen(occ_q[ti][tp]) - widen(shared_q[ti][tp]) - widen(hdr_q[ti][tp]);
-    over        = reserved + sum_t'(op_cells_q) - widen(conf_i_min[ti][tp]);
+    over        = reserved + sum_t'(op_cells_q) - widen(conf_i.reserved[ti][tp]);
     shared_ok   = 1'b0;
     hdr_ok      = 1'b0;
 
@@ -550,7 +544,7 @@ module fv_bm_counters
             assert (shared_q[i][p] == '0 && hdr_q[i][p] == '0);
             assert (occ_q[i][p] <= conf_i.credits[i][p]);
           end else begin
-            assert (occ_q[i][p] - shared_q[i][p] - hdr_q[i][p] <= conf_i_min[i][p]);
+            assert (occ_q[i][p] - shared_q[i][p] - hdr_q[i][p] <= conf_i.reserved[i][p]);
             assert (hdr_q[i][p] <= conf_i.headroom[i][p]);
             if (!conf_i.lossless[i][p]) assert (hdr_q[i][p] == '0);
           end
@@ -677,7 +671,7 @@ module fv_bm_counters
             assert (shared_p[i][p] == '0 && hdr_p[i][p] == '0);
             assert (occ_p[i][p] <= conf_i.credits[i][p]);
           end else begin
-            assert (occ_p[i][p] - shared_p[i][p] - hdr_p[i][p] <= conf_i_min[i][p]);
+            assert (occ_p[i][p] - shared_p[i][p] - hdr_p[i][p] <= conf_i.reserved[i][p]);
             assert (hdr_p[i][p] <= conf_i.headroom[i][p]);
             if (!conf_i.lossless[i][p]) assert (hdr_p[i][p] == '0);
           end

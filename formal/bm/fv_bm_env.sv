@@ -76,12 +76,6 @@ module fv_bm_env
 
   always_ff @(posedge clk_i) conf_q <= conf_i;
 
-  // Reserved cells of the set, apart because min is a word the formatter
-  // takes for an operator
-  logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0][COUNT_W-1:0] conf_i_min;
-
-  assign conf_i_min = conf_i.min;
-
   logic [COUNT_W+7:0] pool_sum;
 
   always_comb begin
@@ -91,7 +85,7 @@ module fv_bm_env
         if (conf_i.credit_mode[i]) begin
           pool_sum = pool_sum + (COUNT_W + 8)'(conf_i.credits[i][p]);
         end else begin
-          pool_sum = pool_sum + (COUNT_W + 8)'(conf_i_min[i][p]);
+          pool_sum = pool_sum + (COUNT_W + 8)'(conf_i.reserved[i][p]);
           if (conf_i.lossless[i][p]) pool_sum = pool_sum + (COUNT_W + 8)'(conf_i.headroom[i][p]);
         end
       end
@@ -102,7 +96,7 @@ module fv_bm_env
     if (started_q) begin
       assume (conf_i.credit_mode == conf_q.credit_mode);
       assume (conf_i.lossless == conf_q.lossless);
-      assume (conf_i.min == conf_q.min);
+      assume (conf_i.reserved == conf_q.reserved);
       assume (conf_i.headroom == conf_q.headroom);
       assume (conf_i.credits == conf_q.credits);
       assume (conf_i.shared_size == conf_q.shared_size);
@@ -123,7 +117,7 @@ module fv_bm_env
       end
       for (int p = 0; p < NUM_PRIO_MAX; p++) begin
         if (i >= NI || p >= NQ) begin
-          assume (conf_i_min[i][p] == '0);
+          assume (conf_i.reserved[i][p] == '0);
           assume (conf_i.headroom[i][p] == '0);
           assume (conf_i.credits[i][p] == '0);
           assume (!conf_i.lossless[i][p]);

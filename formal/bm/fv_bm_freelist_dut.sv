@@ -7,7 +7,10 @@ module fv_bm_freelist_dut
     localparam int unsigned NC = CFG.num_cell,
     localparam int unsigned SLOT_W = $clog2(NC),
     localparam int unsigned FRESH_W = $clog2(NC + 1),
-    localparam int unsigned DELAY_STAGES = (CFG.free_delay > 4) ? CFG.free_delay - 4 : 1
+    localparam int unsigned DELAY_STAGES = (CFG.free_delay > 4) ? CFG.free_delay - 4 : 1,
+    localparam int unsigned PREFETCH_DEPTH = 8,
+    localparam int unsigned PREFETCH_PTR_W = $clog2(PREFETCH_DEPTH),
+    localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1)
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -18,20 +21,20 @@ module fv_bm_freelist_dut
     input  logic [ADDR_W-1:0] free_addr_i,
     output logic              err_valid_o,
 
-    output logic [     FRESH_W-1:0]             fresh_o,
-    output logic [DELAY_STAGES-1:0]             delay_valid_o,
-    output logic [DELAY_STAGES-1:0][ADDR_W-1:0] delay_addr_o,
-    output logic [      SLOT_W-1:0]             write_slot_o,
-    output logic [      SLOT_W-1:0]             read_slot_o,
-    output logic [     FRESH_W-1:0]             fill_o,
-    output logic [          NC-1:0][ADDR_W-1:0] slot_addr_o,
-    output logic [             1:0]             pending_o,
-    output logic [             1:0][ADDR_W-1:0] pending_addr_o,
-    output logic [             3:0][ADDR_W-1:0] prefetch_o,
-    output logic [             1:0]             prefetch_head_o,
-    output logic [             1:0]             prefetch_tail_o,
-    output logic                                ram_read_o,
-    output logic [             2:0]             prefetch_count_o
+    output logic [         FRESH_W-1:0]             fresh_o,
+    output logic [    DELAY_STAGES-1:0]             delay_valid_o,
+    output logic [    DELAY_STAGES-1:0][ADDR_W-1:0] delay_addr_o,
+    output logic [          SLOT_W-1:0]             write_slot_o,
+    output logic [          SLOT_W-1:0]             read_slot_o,
+    output logic [         FRESH_W-1:0]             fill_o,
+    output logic [              NC-1:0][ADDR_W-1:0] slot_addr_o,
+    output logic [                 1:0]             pending_o,
+    output logic [                 1:0][ADDR_W-1:0] pending_addr_o,
+    output logic [  PREFETCH_DEPTH-1:0][ADDR_W-1:0] prefetch_o,
+    output logic [  PREFETCH_PTR_W-1:0]             prefetch_head_o,
+    output logic [  PREFETCH_PTR_W-1:0]             prefetch_tail_o,
+    output logic                                    ram_read_o,
+    output logic [PREFETCH_COUNT_W-1:0]             prefetch_count_o
 );
 
   /* verilator lint_off PINCONNECTEMPTY */

@@ -84,16 +84,16 @@ module fv_bm_ingress_dut
   /* verilator lint_on PINCONNECTEMPTY */
 
   for (genvar i = 0; i < NI; i++) begin : g_input
-    assign stored_o[i]  = u_ingress.stored[i];
-    assign granted_o[i] = u_ingress.g_queue[i].granted_q;
-    assign owed_o[i]    = u_ingress.g_queue[i].owed_q;
+    assign stored_o[i]  = u_ingress.u_arb.stored[i];
+    assign granted_o[i] = u_ingress.u_arb.g_queue[i].granted_q;
+    assign owed_o[i]    = u_ingress.u_arb.g_queue[i].owed_q;
   end
 
   assign take_o         = u_ingress.take;
-  assign pop_o          = u_ingress.pop;
-  assign winner_o       = u_ingress.winner;
-  assign round_robin_o  = u_ingress.round_robin_q;
-  assign bubble_o       = u_ingress.bubble_q;
+  assign pop_o          = u_ingress.u_arb.pop;
+  assign winner_o       = INPUT_IDX_W'(u_ingress.winner);
+  assign round_robin_o  = u_ingress.u_arb.round_robin_q;
+  assign bubble_o       = u_ingress.u_arb.bubble_q;
   assign loaded_o       = u_ingress.loaded_q;
   assign load_count_o   = u_ingress.load_count_q;
   assign stage1_valid_o = u_ingress.stage1_valid_q;

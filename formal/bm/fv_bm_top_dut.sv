@@ -51,7 +51,7 @@ module fv_bm_top_dut
     output logic [DELAY_STAGES-1:0] delay_valid_o,
     output logic [     FRESH_W-1:0] fill_o,
     output logic [             1:0] pending_o,
-    output logic [             2:0] prefetch_count_o
+    output logic [             3:0] prefetch_count_o
 );
 
   /* verilator lint_off PINCONNECTEMPTY */

@@ -25,7 +25,7 @@ module sva_bm_addresses
     input logic                [FRESH_W-1:0] fresh,
     input logic                [FRESH_W-1:0] fill,
     input logic                [        1:0] pending,
-    input logic                [        2:0] prefetch_count,
+    input logic                [        3:0] prefetch_count,
     input int                                delay_count,
     input int                                lost_count
 );
