@@ -192,30 +192,6 @@ module fv_bm_counters
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Configurations of the tasks. The pools and levels are constants, so the
-  // solver compares the counts with fixed limits.
-  always_comb begin
-`ifdef FV_CONF_PFC
-    // Both inputs PFC, one lossless priority each, reserved cells on three
-    // classes and a shared pool that each input may fill only partly
-    assume (conf_i.credit_mode[1:0] == 2'b00);
-    assume (conf_i.lossless[0][1:0] == 2'b01 && conf_i.lossless[1][1:0] == 2'b10);
-    assume (conf_i.reserved[0][0] == 14'd2 && conf_i.reserved[0][1] == 14'd1);
-    assume (conf_i.reserved[1][0] == 14'd0 && conf_i.reserved[1][1] == 14'd1);
-    assume (conf_i.headroom[0][0] == 14'd4 && conf_i.headroom[1][1] == 14'd3);
-    assume (conf_i.t_h == 14'd12 && conf_i.t_h_n == 14'd8);
-`endif
-`ifdef FV_CONF_CREDIT
-    // Input 0 PFC with a lossless priority, input 1 a credit input
-    assume (conf_i.credit_mode[1:0] == 2'b10);
-    assume (conf_i.lossless[0][1:0] == 2'b10);
-    assume (conf_i.reserved[0][0] == 14'd3 && conf_i.reserved[0][1] == 14'd0);
-    assume (conf_i.headroom[0][1] == 14'd4);
-    assume (conf_i.credits[1][0] == 14'd5 && conf_i.credits[1][1] == 14'd4);
-    assume (conf_i.t_h == 14'd10 && conf_i.t_h_n == 14'd6);
-`endif
-  end
-
   // ---------------------------------------------------------------------------
   // Packets and cells, as the ingress and the egress move them
   // ---------------------------------------------------------------------------
