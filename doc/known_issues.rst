@@ -228,6 +228,12 @@ there. These items are open.
   the free list and ingress chapters advise it. Charging lost addresses to the
   shared pool would close the second case. Found by reasoning while the
   first case was fixed; ``err_dbe_free`` covers one lost word.
+* Three of the block's five proof tasks are bounded, not unbounded: address
+  ownership on the top level (depth 20, in which no address is reused through
+  the free FIFO), queue order (depth 22) and the counters (depth 7, the first
+  four operations after reset). Induction of the counters did not finish in
+  10 minutes. The proofs leave out soft reset, RAM errors, frozen queues,
+  pauses, link flow control and the control unit (``formal/bm/README.rst``).
 * The proofs of the block (``make formal BLOCK=bm``), line and branch
   coverage, and the layout are not in CI yet, and the suite has not been run
   whole in Verilator (its 28 layout-size lines were, once, before the last

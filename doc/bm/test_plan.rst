@@ -461,9 +461,9 @@ Line                               Reason
 Not run
 -------
 
-No SVA build of the top level runs, because the buffer manager has no SVA
-twins of its proofs yet, so no suite line is marked ``sva``. Line and branch
-coverage has not been measured. In Verilator (``SIM=verilator``) the 28
+The SVA twins of the proofs (``dv/bm/sva``, ``formal/bm/README.rst``) are
+built into four suite lines, marked ``sva``: ``latency``, ``reset_traffic``
+and two random mixes. Line and branch coverage has not been measured. In Verilator (``SIM=verilator``) the 28
 layout lines of the suite were run once, with the bench as it stood before
 ``err_cut_xoff`` and ``random_mix_sop_faults`` were added: 26 passed,
 ``random_mix 3 layout x`` among them, since Verilator draws other random

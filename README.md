@@ -208,8 +208,13 @@ make synth BLOCK=bm                         # full size, slow corner
 make formal BLOCK=bm PROP=addresses         # one proof at 2 inputs, 2 ports, 2 priorities, 32 cells
 ```
 
-`.ci/run` runs the block's lint, test, elab and mutants. Its coverage, the
-proofs in CI and the layout are not done yet.
+`.ci/run` runs the block's lint, test, elab and mutants. Its proofs run at
+2 inputs, 2 ports, 2 priorities and 32 cells (`formal/bm/README.rst`): the
+answer bound and the free list's address ownership by k-induction, and
+address ownership on the top level, queue order and the counters as bounded
+checks of depth 20, 22 and 7. They pass in 536 s of CPU (`make formal
+BLOCK=bm`) and are not in CI yet, and neither are the block's coverage and
+its layout.
 
 Measured results of the block, each with the make target that measured it
 (`BLOCK=bm` throughout). The targets come from the block's plan.
