@@ -174,5 +174,6 @@
 #define CS_BM_MAL_LONG              4u
 #define CS_BM_MAL_LENGTH            5u
 #define CS_BM_MAL_INDEX             6u
+#define CS_BM_MAL_STALL             7u
 
 #endif

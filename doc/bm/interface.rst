@@ -131,6 +131,10 @@ inside a stored packet   sop                               discarded; the stored
                                                            bad packet, the rest of the reservation is
                                                            released, and the input discards up to the
                                                            next sop (``MAL_SOP_INSIDE``)
+inside a stored packet   none for ``STALL`` cycles, with   the stored cells are appended as a bad
+                         a lossless priority in XOFF       packet, the rest of the reservation is
+                                                           released, and the input discards up to the
+                                                           next sop (``MAL_STALL``, below)
 inside a dropped packet  not sop                           discarded, the packet ends at its eop
 inside a dropped packet  sop                               discarded, malformed (``MAL_SOP_INSIDE``), and
                                                            the input discards up to the next sop
@@ -142,6 +146,29 @@ packets, except that the non-sop cells on the way are not counted again. The
 enable of an input is sampled at each sop, so a packet that was admitted
 finishes even if the input is disabled on the way. Cells discarded after a
 soft reset, until each input's next sop, are not counted as malformed.
+
+A stored packet must not be left open by its sender, because only the
+input's next cell would end it, and a PFC partner paused by the packet's own
+reservation would never send that cell. So an input is counted as stalled in
+every cycle in which it is inside a stored packet, takes no cell, and has a
+lossless priority in XOFF (any of them, whatever holds it there). After
+``STALL`` = ``CFG.stall_cycles`` (1,024 cycles, 8 at the formal size)
+stalled cycles in a row the packet ends as stalled (``MAL_STALL``), with no
+cell and no ``enq_rsp``: its stored cells are appended as a bad packet, the
+rest of its reservation is released, ``MALFORMED`` is counted, and the error
+is logged with the packet's priority. A take of the input or a cycle without
+XOFF on its lossless priorities starts the count again. The first cell of
+the input taken after the ``STALL``-th stalled cycle finds the input
+discarding up to the next sop, and a cell taken before it is handled as
+usual. Seen at the pins, the append and the release take effect no earlier
+than ``STALL`` cycles after the ``enq_rsp`` of the input's last cell, and
+no later than ``STALL`` + 8 cycles after the later of that ``enq_rsp`` and
+the first ``pfc_tx`` of the input with the priority in XOFF, with the
+channel ready. For example, a partner that obeys PFC and sends the sop of
+a three-cell lossless packet into headroom, and then nothing, is paused by
+that packet. About ``STALL`` cycles later the packet ends as stalled, its
+three cells of headroom come back, and the XON request follows. A credit
+input never stalls, since its priorities have no XOFF.
 
 Every stored cell gets the address in its ``enq_rsp`` and every discarded
 cell gets ``drop`` high. A packet joins its queue when its last stored cell
@@ -177,7 +204,14 @@ The remainder is never split between the shared pool and headroom. When a
 cell leaves on ``deq`` it is released in the opposite order: from headroom
 while ``hdr(i,p) > 0``, else from the shared pool while ``shared(i,p) > 0``,
 else from the reserved pool. A cut packet releases the cells it did not
-store, in the same order, when it is appended.
+store, in the same order, when it is appended. A packet cut at its own sop
+(a sop with eop and more than one cell) is admitted and released in one
+update: the decision counts all n cells, and the counters then take the
+admission of n cells and the release of n - 1 together, so no counter, read,
+peak or XOFF condition ever sees the n - 1 cells that were not stored. For
+example, with m cells in the input's shared use and no reserved cells, a
+20-cell packet cut at its sop and admitted to the shared pool raises
+``in_shared(i)`` from m to m + 1, and passes ``T_H_N`` = m + 20.
 
 The decision for a sop counts every cell whose ``deq`` came 2 or more cycles
 before the sop's ``enq_rsp``, and no cell whose ``deq`` came after it. A cell
@@ -267,7 +301,9 @@ lossless priorities: ``class_enable`` is the input's lossless mask, and
 other. ``pfc_tx_valid_o`` rises when the state of any lossless priority
 changes, and again every ``REFRESH_NS`` of ``t_ns_i`` after the last taken
 request while any priority is in XOFF. A change while a request waits
-updates the waiting request. The XOFF latency is bounded: with the channel
+updates the waiting request. A packet that its sender leaves open holds
+its input in XOFF for at most ``STALL`` cycles, after which it ends as
+stalled (see "Cells, packets and their answers"). The XOFF latency is bounded: with the channel
 ready, ``pfc_tx_valid_o`` rises at most 6 cycles after the ``enq_rsp`` of the
 sop whose admission made the XOFF condition true, which is at most 8 cycles
 after the admission itself. XON has no stated bound, because nothing is sized

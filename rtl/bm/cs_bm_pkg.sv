@@ -14,6 +14,7 @@ package cs_bm_pkg;
     int unsigned in_depth;
     int unsigned max_len;
     int unsigned log_depth;
+    int unsigned stall_cycles;
   } cs_bm_cfg_t;
 
   localparam cs_bm_cfg_t BM_CFG_DEFAULT = '{
@@ -24,7 +25,8 @@ package cs_bm_pkg;
       free_delay: 16,
       in_depth: 4,
       max_len: 9216,
-      log_depth: 16
+      log_depth: 16,
+      stall_cycles: 1024
   };
 
   // Smallest size at which requests collide on every shared resource. The
@@ -37,7 +39,8 @@ package cs_bm_pkg;
       free_delay: 4,
       in_depth: 2,
       max_len: 512,
-      log_depth: 4
+      log_depth: 4,
+      stall_cycles: 8
   };
 
   localparam cs_bm_cfg_t BM_CFG_LAYOUT = '{
@@ -48,7 +51,8 @@ package cs_bm_pkg;
       free_delay: 16,
       in_depth: 4,
       max_len: 9216,
-      log_depth: 16
+      log_depth: 16,
+      stall_cycles: 1024
   };
 
   // ---------------------------------------------------------------------------
@@ -244,7 +248,8 @@ package cs_bm_pkg;
     MAL_CUT        = 3'd3,
     MAL_LONG       = 3'd4,
     MAL_LENGTH     = 3'd5,
-    MAL_INDEX      = 3'd6
+    MAL_INDEX      = 3'd6,
+    MAL_STALL      = 3'd7
   } cs_bm_malformed_e;
 
   typedef struct packed {

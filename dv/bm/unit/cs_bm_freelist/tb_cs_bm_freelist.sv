@@ -16,7 +16,8 @@ module tb_cs_bm_freelist;
       free_delay: 16,
       in_depth: 4,
       max_len: 9216,
-      log_depth: 4
+      log_depth: 4,
+      stall_cycles: 8
   };
 
   logic clk;

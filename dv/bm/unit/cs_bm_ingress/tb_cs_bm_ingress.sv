@@ -15,7 +15,8 @@ module tb_cs_bm_ingress;
       free_delay: 8,
       in_depth: 4,
       max_len: 1024,
-      log_depth: 4
+      log_depth: 4,
+      stall_cycles: 8
   };
 
   logic clk;
