@@ -177,7 +177,7 @@ After reset, the sweep writes one row of every RAM per cycle, rows 0 upward,
 each as all-zero words. An all-zero word is a valid codeword of the Hsiao code,
 so the rows are closed, unbound and zero with correct check bits, and a
 receiver row has a window of zero until CTX_OPEN sets it. ``init_done_o``
-rises ``max(num_ctx, num_flow)`` cycles after ``rst_ni`` is released and
+rises at the edge that writes the last row (:doc:`interface`, "Reset") and
 stays high until the next reset. No operation may issue while it is low.
 
 ==========  ==============  ==================

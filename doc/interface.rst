@@ -123,7 +123,8 @@ that aggregate. Only the flow row is left unchanged.
 The deadlines returned to one flow never decrease while the flow sends
 through paced aggregates (MBECN or FIXED), also across FLOW_JOIN. A NOP
 aggregate answers ``deadline_ns = t_ns`` and neither reads nor updates the
-flow's last deadline.
+flow's last deadline. A flow that is not bound to the aggregate still gets
+``ST_UNBOUND`` and ``ERR_UNBOUND``.
 
 ``deadline_ns`` is a whole number of ns. The wait ``deadline_ns - t_ns`` of a
 paced send is within ``2^-12 * w + 0.5`` ns of the exact wait ``w = (s - V) /
@@ -236,16 +237,20 @@ Reset
 There is one clock domain, so a reset resets the whole block. While
 ``rst_ni`` is low and until ``init_done_o`` rises, no channel accepts a
 transfer (no credits are outstanding) and AXI commands are held. Register
-reads and writes are accepted once ``rst_ni`` is high.
+reads and writes are accepted once ``rst_ni`` is high. ``rst_ni`` may be
+asserted at any time and must be released synchronously to ``clk_i``, for
+example by the integrator's reset synchronizer, as AXI already asks of its
+reset.
 
 A reset does the following:
 
 * Events queued or in flight are lost and get no answer. The datapath drops its
   own matching state on the same reset.
 * Every context and flow is closed and unbound. The init sweep writes every RAM
-  row with valid check bits, which takes max(``num_ctx``, ``num_flow``)
-  cycles (16,384 cycles, 41 us, at the default size). ``init_done_o`` then rises and
-  the initial credits follow.
+  row with valid check bits. ``init_done_o`` rises at the max(``num_ctx``,
+  ``num_flow``)-th rising edge of ``clk_i`` after ``rst_ni`` rises (the
+  16,384th, 41 us later, at the default size), and the initial credits
+  follow.
 * The parameter sets (staged and active) return to their defaults, counters
   and the error log are cleared, the interrupt enables are cleared and the
   marking and stamping enables are set on every port.

@@ -178,16 +178,16 @@ For a paced send (one that advances) we then compute, with V from stage 12:
 * ``F = s + bytes * 2^8``, and the binding becomes bound, this ctx, the
   sender epoch, not lost.
 
-A NOP send passes the binding check but changes nothing and answers with
-``deadline = t``. FLOW_JOIN to an open aggregate binds the flow (bound, ctx,
-sender epoch, not lost) and sets ``F = V``, and it keeps the last deadline so
-that the flow's deadlines never decrease across a rejoin or a move. A join to
-a closed aggregate completes with ``CST_NOT_OPEN`` and changes nothing. A
-scrub writes the flow row back as it found it. A CTX_OPEN writes back the flow
-row it visits, which its issue record names (:doc:`specification`, "Visited
-row"), with the lost bit set when the row is bound, not lost and its stamp is
-old against the open's own stamp (:doc:`specification`, "Finish-tag
-validity").
+A NOP send takes the binding check like any other send. One that passes it
+changes nothing and answers with ``deadline = t``. FLOW_JOIN to an open
+aggregate binds the flow (bound, ctx, sender epoch, not lost) and sets
+``F = V``, and it keeps the last deadline so that the flow's deadlines never
+decrease across a rejoin or a move. A join to a closed aggregate completes
+with ``CST_NOT_OPEN`` and changes nothing. A scrub writes the flow row back as
+it found it. A CTX_OPEN writes back the flow row it visits, which its issue
+record names (:doc:`specification`, "Visited row"), with the lost bit set when
+the row is bound, not lost and its stamp is old against the open's own stamp
+(:doc:`specification`, "Finish-tag validity").
 
 Note that an unbound send still moved V and t_send at stages 4 to 12, because
 its binding is known only at stage 13. V then holds the service up to this

@@ -51,8 +51,9 @@ paused and no higher queue may start. Otherwise, if some queue may start,
 the port steps without sending and loads that queue's head instead. The
 decision is made at the packet boundary, when the previous packet's eop
 leaves, and is looked at again in the cycle of the sop. So a packet never
-starts on a paused queue, and one appended to a higher queue two or more
-cycles before the sop is sent first.
+starts on a paused queue, and a packet that joins a higher queue early
+enough is sent first (:doc:`interface`, "Queues and egress", gives the
+window).
 
 A port can step when its walk is ready (:doc:`queue`, "Walk steps"), it
 holds a credit, and it either has a cell to send or a queue it may load.

@@ -84,8 +84,10 @@ Cycle     Step
 
 So ``enq_rsp`` comes exactly three cycles after the take, in take order, and
 an uncontended cell is answered in *c* + 4. The append of a packet comes with
-the answer of its last stored cell. For a packet whose eop is presented in
-cycle *c* and taken at once, the queues see the append in *c* + 4.
+the answer of its last stored cell, the cycle in which the packet joins its
+queue (:doc:`interface`, "Queues and egress"). For a packet whose eop is
+presented in cycle *c* and taken at once, the queues see the append in
+*c* + 4.
 
 Stage 0 is a module of its own, ``cs_bm_ingress_arb``, with the cell queues,
 their credits and the round-robin arbiter. It hands ``cs_bm_ingress`` the

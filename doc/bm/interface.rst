@@ -14,9 +14,9 @@ Sizes come from ``CFG`` (``cs_bm_cfg_t`` in ``rtl/bm/cs_bm_pkg.sv``). NI,
 NP and NQ below are ``CFG.num_input``, ``CFG.num_port`` and
 ``CFG.num_prio``.
 
-========================  ====  ==========================  ==========================================
+========================= ====  ==========================  ==========================================
 Port                      Dir   Type                        Meaning
-========================  ====  ==========================  ==========================================
+========================= ====  ==========================  ==========================================
 ``clk_i``                 in    logic                       clock, 400 MHz
 ``rst_ni``                in    logic                       asynchronous reset, active low
 ``init_done_o``           out   logic                       low in reset, at start-up and after a soft
@@ -40,35 +40,35 @@ Port                      Dir   Type                        Meaning
 ``t_ns_i``                in    logic [63:0]                time in ns, never decreasing
 ``s_axi_*``               --    AXI4-Lite                   32-bit data, 13-bit byte address
 ``irq_o``                 out   logic                       interrupt, active high, level
-========================  ====  ==========================  ==========================================
+========================= ====  ==========================  ==========================================
 
 Structs
 -------
 
-=================  ==================  ====  =====================================================
-Struct             Field               Bits  Meaning
-=================  ==================  ====  =====================================================
-``cs_bm_cell_t``   ``sop``             1     first cell of a packet
-                   ``eop``             1     last cell of a packet
-                   ``prio``            3     priority of the packet, on every cell
-                   ``port``            3     egress port of the packet, on every cell
-                   ``length``          14    packet length in bytes, read on sop only
-``cs_bm_enq_rsp_t`` ``input_idx``      3     input of the cell
-                   ``addr``            13    cell address, valid when ``drop`` is low
-                   ``drop``            1     the cell was discarded and holds no address
-``cs_bm_deq_t``    ``port``            3     egress port
-                   ``prio``            3     priority
-                   ``addr``            13    cell address
-                   ``sop``             1     first cell of the packet
-                   ``eop``             1     last cell of the packet
-                   ``length``          14    packet length in bytes, on sop (as the input gave it)
-                   ``bad``             1     the packet is damaged and the port must drop it
-``cs_bm_pfc_t``    ``class_enable``    8     priorities the request speaks for
-                   ``pause_time[8]``   16    pause per priority in quanta of 512 bit times
-``cs_bm_credit_t`` ``prio``            3     priority
-                   ``count``           14    cells
-                   ``set``             1     the count replaces the sender's count
-=================  ==================  ====  =====================================================
+===================  ==================  ====  =====================================================
+Struct               Field               Bits  Meaning
+===================  ==================  ====  =====================================================
+``cs_bm_cell_t``     ``sop``             1     first cell of a packet
+                     ``eop``             1     last cell of a packet
+                     ``prio``            3     priority of the packet, on every cell
+                     ``port``            3     egress port of the packet, on every cell
+                     ``length``          14    packet length in bytes, read on sop only
+``cs_bm_enq_rsp_t``  ``input_idx``       3     input of the cell
+                     ``addr``            13    cell address, valid when ``drop`` is low
+                     ``drop``            1     the cell was discarded and holds no address
+``cs_bm_deq_t``      ``port``            3     egress port
+                     ``prio``            3     priority
+                     ``addr``            13    cell address
+                     ``sop``             1     first cell of the packet
+                     ``eop``             1     last cell of the packet
+                     ``length``          14    packet length in bytes, on sop (as the input gave it)
+                     ``bad``             1     the packet is damaged and the port must drop it
+``cs_bm_pfc_t``      ``class_enable``    8     priorities the request speaks for
+                     ``pause_time[8]``   16    pause per priority in quanta of 512 bit times
+``cs_bm_credit_t``   ``prio``            3     priority
+                     ``count``           14    cells
+                     ``set``             1     the count replaces the sender's count
+===================  ==================  ====  =====================================================
 
 Channels and credits
 --------------------
@@ -94,10 +94,12 @@ Cells, packets and their answers
 
 The block takes at most one cell per cycle from all inputs, round robin
 among the inputs with a queued cell, and keeps each input's cells in order.
-Each taken cell gets exactly one ``enq_rsp``, in the order the cells were
-taken, three cycles after it was taken. A cell presented in cycle c on an
-input whose queue is empty, while no other input has a cell queued, is taken
-in cycle c+1 and answered in cycle c+4.
+After a reset or a soft reset the round robin may start at any input. Each
+taken cell gets exactly one ``enq_rsp``, in the order the cells were taken,
+three cycles after it was taken. A cell presented in cycle c on an input
+whose queue is empty, while no other input has a cell queued, is taken in
+cycle c+1 and answered in cycle c+4. A cell counts as queued up to and
+including the cycle in which it is taken.
 
 A packet is a sop cell, further cells, and an eop cell. A packet of L bytes
 has ``ceil(L / 128)`` cells, and L must be 64 to ``CFG.max_len`` (9,216).
@@ -108,13 +110,14 @@ the length, from the sop cell.
 Each input is in one of three states: between packets, inside a stored
 packet, or inside a dropped packet. A cell does the following:
 
-=======================  ================================  ================================================
+=======================  ================================= ================================================
 State                    Cell                              Outcome
-=======================  ================================  ================================================
+=======================  ================================= ================================================
 between packets          sop, input disabled               discarded, counted as a disabled drop
 between packets          sop, length or index out of range discarded, malformed (``MAL_LENGTH``,
-                                                           ``MAL_INDEX``), and the input discards up to
-                                                           the next sop
+                                                           ``MAL_INDEX``, and a sop with both is
+                                                           ``MAL_LENGTH``), and the input discards up
+                                                           to the next sop
 between packets          sop, in range                     admission (below): stored, or discarded as a
                                                            dropped packet
 between packets          no sop, input disabled            discarded, counted as a disabled drop
@@ -138,7 +141,7 @@ inside a stored packet   none for ``STALL`` cycles, with   the stored cells are 
 inside a dropped packet  not sop                           discarded, the packet ends at its eop
 inside a dropped packet  sop                               discarded, malformed (``MAL_SOP_INSIDE``), and
                                                            the input discards up to the next sop
-=======================  ================================  ================================================
+=======================  ================================= ================================================
 
 A sop with eop on the same cell is a one-cell packet. The last cell is the
 ``ceil(L / 128)``-th. "Discards up to the next sop" leaves the input between
@@ -171,9 +174,9 @@ three cells of headroom come back, and the XON request follows. A credit
 input never stalls, since its priorities have no XOFF.
 
 Every stored cell gets the address in its ``enq_rsp`` and every discarded
-cell gets ``drop`` high. A packet joins its queue when its last stored cell
-is taken, so a port never sees part of a packet, and a dropped packet never
-touches the queues.
+cell gets ``drop`` high. A packet joins its queue after its last stored cell
+(see "Queues and egress"), so a port never sees part of a packet, and a
+dropped packet never touches the queues.
 
 Admission
 ~~~~~~~~~
@@ -223,16 +226,19 @@ Queues and egress
 -----------------
 
 Queue q = 8 * port + priority keeps its packets in the order they were
-appended, and each packet's cells in the order they were taken. A port holds
-a credit count, zero after reset and unchanged by a soft reset, which each
-``port_credit_i`` pulse raises by one and each ``deq`` to the port lowers by
-one. The port must never return more than 255 credits beyond what it has
-received.
+appended, and each packet's cells in the order they were taken. A packet
+joins its queue in the cycle of the ``enq_rsp`` of its last stored cell. A
+port holds a credit count, zero after reset and unchanged by a soft reset,
+which each ``port_credit_i`` pulse raises by one and each ``deq`` to the port
+lowers by one. The port must never return more than 255 credits beyond what
+it has received.
 
 A port is eligible when it holds a credit and either is inside a packet or
 has a nonempty queue that is not paused and not frozen. At a packet boundary
 a port starts the packet at the head of its highest nonempty, unpaused and
 unfrozen queue, priority 7 being the highest, and stays with it to its eop.
+A packet that joined a higher queue two or more cycles before a lower
+packet's sop is sent first, and one that joined later may go either way.
 Among eligible ports the block sends round robin, at most one cell per cycle
 in all, and one cell per two cycles on one port. A packet whose eop cell was
 presented in cycle c, uncontended as above, on an idle port with a credit and
@@ -335,10 +341,12 @@ Reset and soft reset
 There is one clock domain. While ``rst_ni`` is low and until
 ``init_done_o`` rises, no input is granted a credit and no cell is taken.
 ``init_done_o`` rises at most 64 cycles after ``rst_ni`` rises. Register
-reads and writes are taken once ``rst_ni`` is high. A reset clears every
-queue, counter, pause, port credit and the error log, returns the staged and
-active configuration sets to their reset values (below) and disables every
-input.
+reads and writes are taken once ``rst_ni`` is high. ``rst_ni`` may be
+asserted at any time and must be released synchronously to ``clk_i``, for
+example by the integrator's reset synchronizer, as AXI already asks of its
+reset. A reset clears every queue, counter, pause, port credit and the error
+log, returns the staged and active configuration sets to their reset values
+(below) and disables every input.
 
 The ``SOFT_RESET`` command clears the queues, the occupancy counters, the
 statistics counters, the error log and the free list, restarts the credits of
@@ -358,7 +366,8 @@ allocation. The block cannot tell the other cells that a credit input sent
 before it received the ``set`` from later ones, and returns their credits by
 the usual rules, so a sender that keeps sending across a soft reset can end
 up holding more than ``CREDITS``. Senders are expected to stop before
-software issues a soft reset and to wait for the ``set``.
+software issues a soft reset and to wait for the ``set``. A credit sender
+then begins again with a sop.
 
 Register map
 ------------
@@ -557,5 +566,11 @@ a free and a fresh address in one cycle        both; the freed address waits ``f
 a change of XOFF and a waiting PFC request     the waiting request takes the new state
 a credit return and a waiting credit transfer  the waiting transfer's count grows
 ``INPUT_ENABLE`` cleared inside a packet       the packet completes; later cells are discarded
+an ``INPUT_ENABLE`` write and a sop            the sop sees the new value if it is taken in or
+                                               after the cycle in which the write is applied
+                                               (its ``enq_rsp`` comes three or more cycles
+                                               after that cycle), and the old value otherwise
+``LOG_POP`` and an entry into an empty log     in the same cycle, the pop does nothing and the
+                                               entry stays
 ``SOFT_RESET`` in mid-traffic                  as in "Reset and soft reset"
 =============================================  ===================================================

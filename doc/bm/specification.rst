@@ -134,8 +134,8 @@ configuration into:
 The inputs and ``free_delay`` are taken off because each input holds one
 address allocated ahead of its next cell and the delay line holds the
 addresses of cells just sent. At the default size with the reset
-configuration, every input is a PFC input with lossy priorities, so the
-whole 8,176 cells form the shared pool.
+configuration, every input is a PFC input with lossy priorities, so all
+8,168 cells of S form the shared pool.
 
 On a PFC input a packet takes its cells from its reserved cells first, then
 from the shared pool as long as the pool stays within ``T_H`` and the input's
@@ -173,8 +173,9 @@ Packet link     first cell address   first cell, cell count, length, input and
                                      bad flag of the queue's next packet
 ==============  ===================  ============================================
 
-A packet joins the tail of its queue when its last cell is taken, so a port
-never sees part of a packet and a dropped packet never touches the queues.
+A packet joins the tail of its queue only after its last cell
+(:doc:`interface`, "Queues and egress"), so a port never sees part of a
+packet and a dropped packet never touches the queues.
 The queue state (head, tail, packets, cells) of all 64 queues is in flops.
 The walk of a packet reads the cell link of each cell to find the next one,
 and a write to a word that the walk is about to read is forwarded to it.
