@@ -54,20 +54,20 @@ Failing tests and missed targets
   With timestamps that advance with the clock both lanes take one event per
   cycle. Measured by ``make test TEST=throughput_strict SEED=1``.
 
-* ``.ci/run`` misses its limit of 60 minutes on two cores, after two rounds
-  of work on it. In a fresh clone under ``taskset -c 0,1`` with JOBS=2 and an
-  empty HOME, while six other cores were busy, it took 85.6 minutes (lint
-  67 s, test 738 s, coverage 2,743 s, elab 6 s, mutants 105 s, formal
-  1,468 s). The queues and answer_bound proofs failed there at elaboration,
-  because the clone predates the fix of their wrapper, and on their own they
-  take 924 s of CPU time, about 8 minutes on two cores, so the whole run
-  takes about 93 minutes. The coverage step spends most of its time in the
-  Verilator builds (the pacer's unit bench alone took 16 minutes), and the
-  proofs need about 58 minutes of CPU time. The run fits the 120 minutes that
-  CI allows. Cutting it further needs the proof harness work of the next
-  section and fewer or cheaper Verilator builds (one top-level build with the
-  size as a run-time choice, or a lower C++ optimization level for the
-  coverage builds), neither of which was tried.
+* ``.ci/run`` misses its target of half an hour on two cores, the aim of the
+  requirements, by about an hour. Before the buffer manager joined it, in a
+  fresh clone under ``taskset -c 0,1`` with JOBS=2 and an empty HOME, while
+  six other cores were busy, it took 85.6 minutes (lint 67 s, test 738 s,
+  coverage 2,743 s, elab 6 s, mutants 105 s, formal 1,468 s). The queues and
+  answer_bound proofs failed there at elaboration, because the clone predates
+  the fix of their wrapper, and on their own they take 924 s of CPU time,
+  about 8 minutes on two cores, so the whole run takes about 93 minutes. The
+  coverage step spends most of its time in the Verilator builds (the pacer's
+  unit bench alone took 16 minutes), and the proofs need about 58 minutes of
+  CPU time. The run fits the 120 minutes that CI allows. A shorter run needs
+  the proof harness work of the next section and fewer or cheaper Verilator
+  builds (one top-level build with the size as a run-time choice, or a lower
+  C++ optimization level for the coverage builds), neither of which was tried.
 * Under heavy load on the machine the simulator can stop with "starting
   anew (... internal fault ...)" and then run into the runner's time-out.
   ``dbe_recv 1``, ``throughput_strict 1``, ``wait_sweep 1``, ``dbe_poison 2``

@@ -110,9 +110,9 @@ not pass yet, each with its figure below and its entry in
   violation, every net routed, hold met and its routed netlist proved equal
   to the RTL, but misses setup at WC by 111.2 ps on its output ports, whose
   500 ps budget does not hold its clock tree's insertion delay;
-- `.ci/run` within 60 minutes on two cores: it took about 93 minutes there
-  before the buffer manager joined it, most of it in the Verilator builds of
-  the coverage step and in the proofs.
+- `.ci/run` within half an hour on two cores, the aim of the requirements:
+  it took about 93 minutes there before the buffer manager joined it, most of
+  it in the Verilator builds of the coverage step and in the proofs.
 
 The closed-loop fairness target (`rtt_fair`) is missed as well, by the law
 as the algorithm document writes it, in the design and in two independent
@@ -145,7 +145,7 @@ requirements. Misses are listed in `doc/known_issues.rst`.
 | Coverage after the listed exclusions | 90 % of lines and branches, every cover point | 100.0 % of lines (2,539), 99.7 % of branches (930 of 933), 66 of 66 cover points | `make coverage` |
 | Mutants | 30 one-line faults, at most two waived | 27 killed, 1 proved equivalent by eqy (m32), 2 waived with reasons (m17, m33) | `make mutants`, `make mutants-equiv` |
 | Proofs at 8 aggregates and 16 flows | ordering, forwarding, rate bounds, queues, answer bound | all nine tasks of the six proofs proven by k-induction, scope and depth in `formal/README.rst`; the r/2 cut is proven on the cut coefficient only | `make formal` |
-| `.ci/run` on two cores (`taskset -c 0,1`, JOBS=2) | 60 minutes | 85.6 minutes measured with two proofs failing at elaboration, about 93 with them (missed) | `.ci/run` |
+| `.ci/run` on two cores (`taskset -c 0,1`, JOBS=2) | half an hour | 85.6 minutes measured with two proofs failing at elaboration, about 93 with them, before the buffer manager joined CI (missed) | `.ci/run` |
 
 `make test` runs 84 unit and top-level runs, one of them the closed loop,
 which is listed as a known issue.
