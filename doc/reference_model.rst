@@ -112,13 +112,13 @@ the quarter-log2 capacity once its queue has been backlogged. It prints the
 mean rate of each aggregate over the time after ``--settle`` and the
 time-averaged queue next to ``q* = 64 a / r + 64 / T_probe`` of section 7.
 
-================================================  ======================  ========
-Run (10 Mbit/s, RTTs of 1 ms and 20 ms)           Rates, B/s              Queue
-================================================  ======================  ========
-1,000-byte packets, 30 s, mean over 10 to 30 s    572,500 and 677,500     15.4
-1,500-byte packets, 30 s, mean over 10 to 30 s    586,275 and 663,900     15.3
-1,000-byte packets, 300 s, mean over 280 to 300 s 599,750 and 650,250     15.4
-================================================  ======================  ========
+=================================================  ======================  ========
+Run (10 Mbit/s, RTTs of 1 ms and 20 ms)            Rates, B/s              Queue
+=================================================  ======================  ========
+1,000-byte packets, 30 s, mean over 10 to 30 s     572,500 and 677,500     15.4
+1,500-byte packets, 30 s, mean over 10 to 30 s     586,275 and 663,900     15.3
+1,000-byte packets, 300 s, mean over 280 to 300 s  599,750 and 650,250     15.4
+=================================================  ======================  ========
 
 In each run q* is 14.7 to 14.8 packets. The queue is within 5 % of q*, but
 the two rates differ by 12 % to 17 % after 30 s and still by 8 % after
