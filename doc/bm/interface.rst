@@ -120,6 +120,14 @@ between packets          sop, length or index out of range discarded, malformed 
                                                            to the next sop
 between packets          sop, in range                     admission (below): stored, or discarded as a
                                                            dropped packet
+between packets          sop with eop, in range, more      admission for all its cells: stored and
+                         than one cell                     appended as bad at once, the rest released
+                                                           (``MAL_CUT``), or discarded as a dropped
+                                                           packet, which is not malformed
+between packets          sop without eop, in range, one    admission: stored and appended as bad at
+                         cell                              once, later cells up to the next sop are
+                                                           discarded (``MAL_LONG``), or discarded as a
+                                                           dropped packet
 between packets          no sop, input disabled            discarded, counted as a disabled drop
 between packets          no sop                            discarded, malformed (``MAL_NO_SOP``)
 inside a stored packet   not sop, not its last cell        stored
@@ -134,8 +142,8 @@ inside a stored packet   sop                               discarded; the stored
                                                            bad packet, the rest of the reservation is
                                                            released, and the input discards up to the
                                                            next sop (``MAL_SOP_INSIDE``)
-inside a stored packet   none for ``STALL`` cycles, with   the stored cells are appended as a bad
-                         a lossless priority in XOFF       packet, the rest of the reservation is
+inside a stored packet   none for ``STALL`` cycles         the stored cells are appended as a bad
+                                                           packet, the rest of the reservation is
                                                            released, and the input discards up to the
                                                            next sop (``MAL_STALL``, below)
 inside a dropped packet  not sop                           discarded, the packet ends at its eop
@@ -143,35 +151,39 @@ inside a dropped packet  sop                               discarded, malformed 
                                                            the input discards up to the next sop
 =======================  ================================= ================================================
 
-A sop with eop on the same cell is a one-cell packet. The last cell is the
-``ceil(L / 128)``-th. "Discards up to the next sop" leaves the input between
+A sop with eop on the same cell of a packet of one cell is a whole packet.
+The last cell is the ``ceil(L / 128)``-th. "Discards up to the next sop" leaves the input between
 packets, except that the non-sop cells on the way are not counted again. The
 enable of an input is sampled at each sop, so a packet that was admitted
 finishes even if the input is disabled on the way. Cells discarded after a
 soft reset, until each input's next sop, are not counted as malformed.
 
-A stored packet must not be left open by its sender, because only the
-input's next cell would end it, and a PFC partner paused by the packet's own
-reservation would never send that cell. So an input is counted as stalled in
-every cycle in which it is inside a stored packet, takes no cell, and has a
-lossless priority in XOFF (any of them, whatever holds it there). After
-``STALL`` = ``CFG.stall_cycles`` (1,024 cycles, 8 at the formal size)
-stalled cycles in a row the packet ends as stalled (``MAL_STALL``), with no
-cell and no ``enq_rsp``: its stored cells are appended as a bad packet, the
-rest of its reservation is released, ``MALFORMED`` is counted, and the error
-is logged with the packet's priority. A take of the input or a cycle without
-XOFF on its lossless priorities starts the count again. The first cell of
-the input taken after the ``STALL``-th stalled cycle finds the input
-discarding up to the next sop, and a cell taken before it is handled as
-usual. Seen at the pins, the append and the release take effect no earlier
-than ``STALL`` cycles after the ``enq_rsp`` of the input's last cell, and
-no later than ``STALL`` + 8 cycles after the later of that ``enq_rsp`` and
-the first ``pfc_tx`` of the input with the priority in XOFF, with the
-channel ready. For example, a partner that obeys PFC and sends the sop of
-a three-cell lossless packet into headroom, and then nothing, is paused by
-that packet. About ``STALL`` cycles later the packet ends as stalled, its
-three cells of headroom come back, and the XON request follows. A credit
-input never stalls, since its priorities have no XOFF.
+A sender must present each cell of a packet within ``STALL`` =
+``CFG.stall_cycles`` cycles (1,024, and 8 at the formal size) of the cell
+before it. A partner that keeps to its line rate does so by far: at 25 Gb/s
+a cell of 128 bytes takes about 16 cycles. A packet whose sender breaks off
+would otherwise stay open until the input's next cell, holding its
+reservation. On a PFC input that reservation can keep the input, or through
+the pool every input, in XOFF, so the partner would never send that cell.
+The block therefore ends a stored packet whose input has had no cell for
+``STALL`` cycles, on every input. The count starts in the cycle after the
+take of the input's last cell (three cycles before that cell's
+``enq_rsp``), advances in every cycle in which the input is inside a stored
+packet and its cell queue is empty, and starts again at the next take. When
+it reaches ``STALL`` the packet ends as stalled (``MAL_STALL``), with no cell
+and no ``enq_rsp``: its stored cells are appended as a bad packet, the rest
+of its reservation is released as for any cut, ``MALFORMED`` is counted, and
+the error is logged with the packet's priority. With E the cycle of the last
+cell's ``enq_rsp``, a cell of the input presented in cycle E + ``STALL`` - 4
+or earlier is handled as usual, and one presented later finds the input
+discarding up to the next sop, silently and with credit returns on a credit
+input. The append and the release take effect by E + ``STALL`` + 8 +
+``num_input``, and a sop taken after them is decided with the release
+counted. For example, a partner sends the sop of a three-cell lossless
+packet into headroom and then breaks off. The packet's headroom raises XOFF,
+and about ``STALL`` cycles later the packet ends as stalled. Its two unstored
+cells come back then, and the stored sop, in headroom, when its bad packet
+leaves on ``deq``, which lets the XON request go out.
 
 Every stored cell gets the address in its ``enq_rsp`` and every discarded
 cell gets ``drop`` high. A packet joins its queue after its last stored cell
@@ -208,13 +220,16 @@ cell leaves on ``deq`` it is released in the opposite order: from headroom
 while ``hdr(i,p) > 0``, else from the shared pool while ``shared(i,p) > 0``,
 else from the reserved pool. A cut packet releases the cells it did not
 store, in the same order, when it is appended. A packet cut at its own sop
-(a sop with eop and more than one cell) is admitted and released in one
-update: the decision counts all n cells, and the counters then take the
-admission of n cells and the release of n - 1 together, so no counter, read,
-peak or XOFF condition ever sees the n - 1 cells that were not stored. For
-example, with m cells in the input's shared use and no reserved cells, a
-20-cell packet cut at its sop and admitted to the shared pool raises
-``in_shared(i)`` from m to m + 1, and passes ``T_H_N`` = m + 20.
+(a sop with eop and more than one cell) is decided for all of its n cells,
+and then counts only its stored cell, in one update: in the reserved pool if
+the decision took any cell from there (a > 0), and otherwise in the pool
+that its remainder went to. No counter, read, peak or XOFF condition ever
+sees the n - 1 cells that were not stored. For example, with m cells in the
+input's shared use and no reserved cells, a 20-cell packet cut at its sop
+and admitted to the shared pool raises ``in_shared(i)`` from m to m + 1, and
+passes ``T_H_N`` = m + 20. A free whose ``deq`` falls in the window below
+applies wholly before or wholly after the sop's update, and both end states
+are allowed.
 
 The decision for a sop counts every cell whose ``deq`` came 2 or more cycles
 before the sop's ``enq_rsp``, and no cell whose ``deq`` came after it. A cell
@@ -307,9 +322,9 @@ lossless priorities: ``class_enable`` is the input's lossless mask, and
 other. ``pfc_tx_valid_o`` rises when the state of any lossless priority
 changes, and again every ``REFRESH_NS`` of ``t_ns_i`` after the last taken
 request while any priority is in XOFF. A change while a request waits
-updates the waiting request. A packet that its sender leaves open holds
-its input in XOFF for at most ``STALL`` cycles, after which it ends as
-stalled (see "Cells, packets and their answers"). The XOFF latency is bounded: with the channel
+updates the waiting request. A packet that its sender leaves open ends as
+stalled (see "Cells, packets and their answers"), and its stored cells
+then leave as a bad packet by the usual rules. The XOFF latency is bounded: with the channel
 ready, ``pfc_tx_valid_o`` rises at most 6 cycles after the ``enq_rsp`` of the
 sop whose admission made the XOFF condition true, which is at most 8 cycles
 after the admission itself. XON has no stated bound, because nothing is sized
@@ -565,7 +580,14 @@ a free and a fresh address in one cycle        both; the freed address waits ``f
 ``pfc_rx`` and a packet start on the queue     the start wins in cycles c and c+1 (see "Pause")
 a change of XOFF and a waiting PFC request     the waiting request takes the new state
 a credit return and a waiting credit transfer  the waiting transfer's count grows
-``INPUT_ENABLE`` cleared inside a packet       the packet completes; later cells are discarded
+``INPUT_ENABLE`` cleared inside a packet       the packet completes if its sender goes on, or
+                                               ends as stalled if it stops; later cells are
+                                               discarded
+stall ends of several inputs in one cycle      one per cycle, in any order, each in place of
+                                               one take, all within the bound of the rule
+a stall end and a cell of the same input       the rule's window decides
+a stall end and ``SOFT_RESET``                 a stall end not yet applied when the soft reset
+                                               starts is dropped with the packet
 an ``INPUT_ENABLE`` write and a sop            the sop sees the new value if it is taken in or
                                                after the cycle in which the write is applied
                                                (its ``enq_rsp`` comes three or more cycles

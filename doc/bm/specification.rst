@@ -105,6 +105,7 @@ Field               Default    Formal    Layout
 ``in_depth``        4          2         4
 ``max_len``         9,216      512       9,216
 ``log_depth``       16         4         16
+``stall_cycles``    1,024      8         1,024
 ==================  =========  ========  ========
 
 A cell is 128 bytes, so the default buffer is 1 MiB and a maximum packet
