@@ -126,8 +126,10 @@ Sizes: the targets stated for the block (throughput, losslessness) and the
 one test whose pools need more than 1,024 cells (``config_edges``) run at the
 full size. Directed tests run at the layout size, which has the same fields
 and pipeline with fewer cells, so a run there is cheaper. Indices above the
-configured counts and a full log of four entries need the small size. The
-deadlock pair runs two blocks at the layout size.
+configured counts and a full log of four entries need the small size.
+``err_cut_xoff`` runs at all three sizes, because its largest packet and
+pools change with the size. The deadlock pair runs two blocks at the layout
+size.
 
 .. list-table::
    :header-rows: 1
@@ -240,10 +242,16 @@ deadlock pair runs two blocks at the layout size.
        the next sop takes without counting), cut, long, sop inside a stored
        and inside a dropped packet.
    * - ``err_cut_xoff``
-     - layout
-     - A lossy 20-cell packet cut at its sop on an input whose lossless
-       priority watches T_H_N at 20: the 19 cells it did not store go back
-       at once, so no XOFF is raised and no ``pfc_tx`` goes out.
+     - layout, small, full
+     - Packets of n = 2, 3 and the largest number of cells, cut at their
+       sop, behind m = 0, 1 or 2 stored one-cell packets of the same input,
+       on a paused port. A lossy packet with T_H_N at m + n, which a
+       lossless priority of the input watches: ``INPUT_SHARED`` read back
+       to back never exceeds m + 1, no ``pfc_tx`` goes out and
+       ``XOFF_COUNT`` stays the same. A lossless packet sent to headroom
+       with ``HEADROOM`` at m + n, after a soft reset: ``HEADROOM_USE``
+       never exceeds m + 1 and ``HEADROOM_PEAK`` reads m + 1. Each packet
+       then leaves as one bad cell, and the address check ends the test.
    * - ``err_index``
      - small
      - Priority or port at or above the count: ``MAL_INDEX``.
@@ -443,15 +451,17 @@ second including the reference.
 Failing tests
 -------------
 
-Two lines of the suite fail, and each stays in it. ``dv/bm/tests/findings.txt``
+Four lines of the suite fail, and each stays in it. ``dv/bm/tests/findings.txt``
 gives every case with its stimulus, expectation and what was seen.
 
 =================================  =============================================
 Line                               Reason
 =================================  =============================================
-``top err_cut_xoff 1 layout``      F6: a packet cut at its sop cell raises
-                                   XOFF for a cycle, because the block counts
-                                   its unstored cells before it releases them
+``top err_cut_xoff 1 layout``,     F6: a packet cut at its sop cell raises
+``small`` and ``full``             XOFF for a cycle and leaves its full length
+                                   in ``HEADROOM_PEAK``, because the block
+                                   counts its unstored cells before it
+                                   releases them
 ``top random_mix 3 layout x``      F5: a lower priority starts 4 cycles after
                                    a higher queue's pause has run out; the
                                    chapter bounds the start of a pause but not

@@ -171,42 +171,186 @@ class cs_bm_test_err_malformed extends cs_bm_test;
 
 endclass
 
-// A packet cut at its sop cell stores one cell, and the cells it did not
-// store go back in the same step, so they must not raise XOFF on the way
+// A packet cut at its sop cell stores one cell, and its admission and the
+// release of the cells it did not store reach the counters as one update, so
+// no read, peak or XOFF condition may see those cells
 class cs_bm_test_err_cut_xoff extends cs_bm_test;
+
+  localparam int unsigned LOSSY = 0;
+  localparam int unsigned LOSSLESS = 1;
+  localparam int unsigned PORT = 0;
+  localparam int unsigned POLLS = 24;
 
   virtual function string name();
     return "err_cut_xoff";
   endfunction
 
   virtual task body();
-    cs_bm_send item;
-    int unsigned limit = 20;
-    cs_bm_set s = pfc_set(8'b0000_0010, cells_for(cfg.max_len));
-    s.t_h_n = limit;
-    for (int k = 0; k < NUM_QUEUE_MAX; k++) if (s.in_range(k)) begin
-      s.xoff[k] = limit;
-      s.xon[k] = limit / 2;
-    end
-    configure(s, all_inputs());
-    pause_all(1);
-    env.wait_cycles(4);
+    int unsigned sizes[$] = '{2, 3, cells_for(cfg.max_len)};
+    env.port[PORT].keep_drained = 1;
+    for (int m = 0; m <= 2; m++) foreach (sizes[s]) lossy_case(m, sizes[s]);
+    for (int m = 0; m <= 2; m++) foreach (sizes[s]) lossless_case(m, sizes[s]);
+    address_check();
+    env.final_check();
+  endtask
 
-    // Priority 0 is lossy; priority 1 of the same input watches T_H_N
-    item = env.packet(0, 0, 2, limit * CELL_BYTES);
-    item.cells = 1;
-    env.send(0, 0, 2, 64);
+  // Every level above the partition limit, so only T_H_N can raise XOFF
+  function void levels_above(cs_bm_set s);
+    for (int k = 0; k < NUM_QUEUE_MAX; k++)
+      if (s.in_range(k)) begin
+        s.xoff[k] = s.t_h_n + 1;
+        s.xon[k] = s.t_h_n;
+      end
+  endfunction
+
+  // Read addr back to back and return the highest value seen
+  task poll(logic [12:0] addr, output int unsigned highest);
+    logic [31:0] data;
+    logic [1:0] resp;
+    highest = 0;
+    repeat (POLLS) begin
+      env.read(addr, data, resp, 1);
+      if (resp != RESP_OKAY)
+        bm_error($sformatf("err_cut_xoff: read of 0x%04h answered %0d", addr, resp));
+      if (data > highest) highest = data;
+    end
+  endtask
+
+  task wait_stored();
+    while (!env.sources_idle()) env.wait_cycles(1);
+    env.wait_cycles(12);
+  endtask
+
+  // The cut packet leaves as one cell with sop, eop and bad, behind the
+  // others of its port
+  function void check_drained(int unsigned prio, int unsigned length, int unsigned cells,
+                              string label);
+    int unsigned found = 0;
+    if (env.port[PORT].drained.size() != cells)
+      bm_error($sformatf("err_cut_xoff %s: port %0d sent %0d cells, expected %0d", label, PORT,
+                         env.port[PORT].drained.size(), cells));
+    foreach (env.port[PORT].drained[c]) begin
+      cs_bm_deq_t d = env.port[PORT].drained[c];
+      if (d.prio != prio || !d.sop || d.length != length) continue;
+      found++;
+      if (!d.eop || !d.bad)
+        bm_error($sformatf("err_cut_xoff %s: the cut packet left as %s", label, deq_text(d)));
+    end
+    if (found != 1)
+      bm_error($sformatf("err_cut_xoff %s: %0d cells of the cut packet left, expected 1", label,
+                         found));
+    env.port[PORT].drained.delete();
+  endfunction
+
+  // m one-cell lossy packets held in the shared pool, then a lossy n-cell
+  // packet cut at its sop with T_H_N at m + n, which priority 1 watches
+  task lossy_case(int unsigned m, int unsigned n);
+    cs_bm_send item;
+    logic [31:0] xoff_before;
+    longint unsigned pfc_before;
+    int unsigned highest;
+    string label = $sformatf("lossy m %0d n %0d", m, n);
+    logic [12:0] xoff_count = REG_XOFF_COUNT + 13'(4 * LOSSLESS);
+    cs_bm_set s = pfc_set(8'b0000_0010, cells_for(cfg.max_len) + 2, 0, 8'h01);
+    s.t_h_n = m + n;
+    levels_above(s);
+    configure(s, all_inputs());
+    env.pfc_rx(PORT, 8'b0000_0001, 16'hFFFF);
+    env.wait_cycles(4);
     env.watchdog_limit = 0;
-    while (!env.sources_idle()) env.wait_cycles(8);
-    env.wait_cycles(20);
-    if (env.pfc_taken_count[0] != 0)
-      bm_error($sformatf("err_cut_xoff: %0d PFC requests of input 0 for a packet cut at its sop",
-                         env.pfc_taken_count[0]));
-    env.check_counters();
+
+    // Held cells
+    for (int c = 0; c < m; c++) env.send(0, LOSSY, PORT, MIN_LEN);
+    wait_stored();
+    env.read_check(REG_INPUT_SHARED, m, '1, $sformatf("INPUT_SHARED(0) before, %s", label));
+    env.read_ok(xoff_count, xoff_before);
+    env.check_register(xoff_count);
+    pfc_before = env.pfc_taken_count[0];
+
+    // Cut at its sop
+    item = env.packet(0, LOSSY, PORT, n * CELL_BYTES);
+    item.cells = 1;
+    poll(REG_INPUT_SHARED, highest);
+    wait_stored();
+    if (highest > m + 1)
+      bm_error($sformatf("err_cut_xoff %s: INPUT_SHARED(0) read %0d, at most %0d allowed", label,
+                         highest, m + 1));
+    env.read_check(REG_INPUT_SHARED, m + 1, '1, $sformatf("INPUT_SHARED(0) after, %s", label));
+    env.read_check(xoff_count, xoff_before, '1, $sformatf("XOFF_COUNT(0,1), %s", label));
+    if (env.pfc_taken_count[0] != pfc_before)
+      bm_error($sformatf("err_cut_xoff %s: %0d PFC requests of input 0", label,
+                         env.pfc_taken_count[0] - pfc_before));
+    env.check_register(REG_OCCUPANCY + 13'(4 * LOSSY));
+    env.check_register(REG_SHARED_USE + 13'(4 * LOSSY));
+    env.check_register(REG_POOL_USE);
+    env.check_register(REG_MALFORMED);
     env.check_log();
-    pause_all(0);
+    $display("err_cut_xoff %s: INPUT_SHARED(0) at most %0d over %0d reads", label, highest, POLLS);
+
+    // Release
+    env.pfc_rx(PORT, 8'b0000_0001, 0);
     env.watchdog_limit = 20_000;
     settle();
+    check_drained(LOSSY, n * CELL_BYTES, m + 1, label);
+    env.final_check();
+  endtask
+
+  // The same cut on the lossless priority, which the shared pool cannot take
+  // once one lossy cell fills T_H_N, so it goes to headroom behind m one-cell
+  // packets there. HEADROOM(0,1) is m + n, and the peak sees only m + 1.
+  task lossless_case(int unsigned m, int unsigned n);
+    cs_bm_send item;
+    logic [31:0] xoff_before;
+    int unsigned highest;
+    string label = $sformatf("lossless m %0d n %0d", m, n);
+    logic [12:0] k4 = 13'(4 * LOSSLESS);
+    cs_bm_set s = pfc_set(8'b0000_0010, m + n, 0, 8'h01);
+    s.t_h_n = 1;
+    levels_above(s);
+    configure(s, all_inputs());
+    // A soft reset clears HEADROOM_PEAK, so each case reads its own peak
+    env.soft_reset();
+    env.pfc_rx(PORT, 8'b0000_0011, 16'hFFFF);
+    env.wait_cycles(4);
+    env.watchdog_limit = 0;
+
+    // The partner keeps sending into headroom through the XOFF of T_H_N
+    env.source[0].ignore_pfc = 1;
+    env.send(0, LOSSY, PORT, MIN_LEN);
+    wait_stored();
+    for (int c = 0; c < m; c++) env.send(0, LOSSLESS, PORT, MIN_LEN);
+    wait_stored();
+    env.read_check(REG_HEADROOM_USE + k4, m, '1, $sformatf("HEADROOM_USE(0,1) before, %s", label));
+    env.read_ok(REG_XOFF_COUNT + k4, xoff_before);
+    env.check_register(REG_XOFF_COUNT + k4);
+
+    // Cut at its sop
+    item = env.packet(0, LOSSLESS, PORT, n * CELL_BYTES);
+    item.cells = 1;
+    poll(REG_HEADROOM_USE + k4, highest);
+    wait_stored();
+    if (highest > m + 1)
+      bm_error($sformatf("err_cut_xoff %s: HEADROOM_USE(0,1) read %0d, at most %0d allowed", label,
+                         highest, m + 1));
+    env.read_check(REG_HEADROOM_USE + k4, m + 1, '1, $sformatf("HEADROOM_USE(0,1) after, %s",
+                                                               label));
+    env.read_check(REG_HEADROOM_PEAK + k4, m + 1, '1, $sformatf("HEADROOM_PEAK(0,1), %s", label));
+    env.read_check(REG_OCCUPANCY + k4, m + 1, '1, $sformatf("OCCUPANCY(0,1), %s", label));
+    env.read_check(REG_INPUT_SHARED, 1, '1, $sformatf("INPUT_SHARED(0), %s", label));
+    env.read_check(REG_XOFF_COUNT + k4, xoff_before, '1, $sformatf("XOFF_COUNT(0,1), %s", label));
+    env.check_register(REG_HEADROOM_PEAK + k4);
+    env.check_register(REG_DROPPED + k4);
+    env.check_register(REG_HEADROOM_OVF);
+    env.check_log();
+    $display("err_cut_xoff %s: HEADROOM_USE(0,1) at most %0d over %0d reads", label, highest,
+             POLLS);
+
+    // Release; the partner obeys again, so the XON reaches it
+    env.source[0].ignore_pfc = 0;
+    env.pfc_rx(PORT, 8'b0000_0011, 0);
+    env.watchdog_limit = 20_000;
+    settle();
+    check_drained(LOSSLESS, n * CELL_BYTES, m + 2, label);
     env.final_check();
   endtask
 
