@@ -458,7 +458,7 @@ gives every case with its stimulus, expectation and what was seen.
 Line                               Reason
 =================================  =============================================
 ``top err_cut_xoff 1 layout``,     F6: a packet cut at its sop cell raises
-``small`` and ``full``             XOFF for a cycle and leaves its full length
+``2 small`` and ``3 full``         XOFF for a cycle and leaves its full length
                                    in ``HEADROOM_PEAK``, because the block
                                    counts its unstored cells before it
                                    releases them
