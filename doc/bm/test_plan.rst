@@ -451,7 +451,7 @@ second including the reference.
 Failing tests
 -------------
 
-Four lines of the suite fail, and each stays in it. ``dv/bm/tests/findings.txt``
+The lines below fail, and each stays in the suite. ``dv/bm/tests/findings.txt``
 gives every case with its stimulus, expectation and what was seen.
 
 =================================  =============================================
