@@ -176,8 +176,9 @@ def main():
                 log = logs / f"build_{task[1][1]}.log"
                 command = common + ["sim-build"] + make_vars(task[1])
             else:
-                kind, name, seed, _, _, init, known = task[1]
-                log = logs / f"{kind}_{name}_{seed}{'_x' if init else ''}.log"
+                kind, name, seed, size, _, init, known = task[1]
+                # The size is in the name, since a suite may run a test at two sizes on one seed
+                log = logs / f"{kind}_{name}_{seed}{f'_{size}' if size else ''}{'_x' if init else ''}.log"
                 command = common + ["sim-run", f"SEED={seed}", f"INIT={init or args.init}",
                                     f"PLUSARGS={args.plusargs}"] + make_vars(bench_of(task[1]))
                 if kind == "top":
