@@ -229,15 +229,17 @@ class cs_bm_model;
     if (active.credit_mode[i] && enable[i] && prio < cfg.num_prio) owed[8*i+prio]++;
   endfunction
 
-  // The stored cells of input i's packet join their queue
-  function void append(int unsigned i, bit bad, longint unsigned cycle);
+  // The stored cells of input i's packet join their queue. A packet cut at
+  // its sop was counted with its stored cell only, so nothing goes back.
+  function void append(int unsigned i, bit bad, longint unsigned cycle, bit cut_at_sop = 0);
     cs_bm_packet packet = current[i];
     int unsigned q = 8 * packet.port + packet.prio;
     packet.bad = bad;
     packet.appended = cycle;
     // The cells reserved and never stored go back
-    for (int c = packet.addrs.size(); c < packet.cells; c++)
-      acct.release_cell(active, i, packet.prio);
+    if (!cut_at_sop)
+      for (int c = packet.addrs.size(); c < packet.cells; c++)
+        acct.release_cell(active, i, packet.prio);
     queue[q].push_back(packet);
     queue_cells[q] += packet.addrs.size();
     current[i] = null;
@@ -245,8 +247,10 @@ class cs_bm_model;
 
   // Admission of a sop, following the block within the window: releases
   // pending from the last two cycles may count or not, and seen_drop picks
-  // among the outcomes that differ
-  function bit admit(int unsigned i, int unsigned p, int unsigned n, bit seen_drop);
+  // among the outcomes that differ. Each release counts wholly before or
+  // wholly after the sop's update.
+  function bit admit(int unsigned i, int unsigned p, int unsigned n, bit seen_drop,
+                     bit cut_at_sop);
     cs_bm_acct trial[$];
     cs_bm_admission_t decision[$];
     int unsigned fits[$];
@@ -256,7 +260,7 @@ class cs_bm_model;
       cs_bm_acct a = acct.copy();
       for (int r = 0; r < m; r++) a.release_cell(active, pending[r].input_idx, pending[r].prio);
       decision.push_back(a.decide(active, i, p, n));
-      a.apply(active, i, p, n, decision[m]);
+      a.apply(active, i, p, n, decision[m], cut_at_sop);
       trial.push_back(a);
       if (a.admitted(decision[m]) == !seen_drop) fits.push_back(m);
     end
@@ -386,7 +390,7 @@ class cs_bm_model;
       return 1;
     end
     n = (c.length + CELL_BYTES - 1) / CELL_BYTES;
-    if (!admit(i, c.prio, n, seen_drop)) begin
+    if (!admit(i, c.prio, n, seen_drop, c.eop && n > 1)) begin
       state[i] = c.eop ? IN_BETWEEN : IN_DROPPED;
       return 1;
     end
@@ -405,7 +409,7 @@ class cs_bm_model;
     stored_index = 0;
     if (c.eop) begin
       if (n > 1) count_malformed(i, MAL_CUT, c.prio, 1);
-      append(i, n > 1, cycle);
+      append(i, n > 1, cycle, n > 1);
       state[i] = IN_BETWEEN;
     end else if (n == 1) begin
       count_malformed(i, MAL_LONG, c.prio, 1);

@@ -106,17 +106,23 @@ class cs_bm_acct;
     return d.kind inside {ADMIT_RESERVED, ADMIT_SHARED, ADMIT_HEADROOM, ADMIT_CREDIT};
   endfunction
 
-  function void apply(cs_bm_set s, int i, int p, int n, cs_bm_admission_t d);
+  // A packet cut at its sop is decided for all n cells but counts only its
+  // stored cell, which lands in the reserved pool whenever the decision took
+  // a reserved cell, and otherwise where the remainder went
+  function void apply(cs_bm_set s, int i, int p, int n, cs_bm_admission_t d,
+                      bit cut_at_sop = 0);
     int k = 8 * i + p;
+    int cells = cut_at_sop ? 1 : n;
+    int rest = cut_at_sop ? int'(d.reserved == 0) : d.rest;
     if (!admitted(d)) return;
-    occ[k] += n;
+    occ[k] += cells;
     case (d.kind)
       ADMIT_SHARED: begin
-        shr[k] += d.rest;
-        in_shared[i] += d.rest;
-        pool += d.rest;
+        shr[k] += rest;
+        in_shared[i] += rest;
+        pool += rest;
       end
-      ADMIT_HEADROOM: hdr[k] += d.rest;
+      ADMIT_HEADROOM: hdr[k] += rest;
       default: ;
     endcase
     update_xoff(s, i, p);
