@@ -171,9 +171,9 @@ class cs_bm_test_err_malformed extends cs_bm_test;
 
 endclass
 
-// A packet cut at its sop cell stores one cell, and its admission and the
-// release of the cells it did not store reach the counters as one update, so
-// no read, peak or XOFF condition may see those cells
+// A packet cut at its sop cell is decided for all of its cells and then
+// counts only its stored cell, in the pool the decision took it from, in one
+// update, so no read, peak or XOFF condition may see the other cells
 class cs_bm_test_err_cut_xoff extends cs_bm_test;
 
   localparam int unsigned LOSSY = 0;
@@ -190,6 +190,9 @@ class cs_bm_test_err_cut_xoff extends cs_bm_test;
     env.port[PORT].keep_drained = 1;
     for (int m = 0; m <= 2; m++) foreach (sizes[s]) lossy_case(m, sizes[s]);
     for (int m = 0; m <= 2; m++) foreach (sizes[s]) lossless_case(m, sizes[s]);
+    held_headroom_case();
+    held_shared_case();
+    reserved_case();
     address_check();
     env.final_check();
   endtask
@@ -353,6 +356,224 @@ class cs_bm_test_err_cut_xoff extends cs_bm_test;
     check_drained(LOSSLESS, n * CELL_BYTES, m + 2, label);
     env.final_check();
   endtask
+
+  // The cases below cut a 20-cell packet of priority 3 at the layout and full
+  // sizes, and the largest packet of priority 1 at the small size
+  function int unsigned lossless_prio();
+    return cfg.num_prio >= 4 ? 3 : cfg.num_prio - 1;
+  endfunction
+
+  function int unsigned cut_cells();
+    return cfg.num_prio >= 4 ? 20 : cells_for(cfg.max_len);
+  endfunction
+
+  // Priority prio of every input lossless, with headroom on input 0 only
+  function cs_bm_set watched_set(int unsigned prio, int unsigned headroom);
+    cs_bm_set s = pfc_set(NUM_PRIO_MAX'(1 << prio), headroom);
+    for (int i = 1; i < cfg.num_input; i++) s.headroom[8*i+prio] = 0;
+    return s;
+  endfunction
+
+  // Cells of prio to port from inputs 1 up, a few per packet and input in turn
+  function void fill(int unsigned prio, int unsigned port, int unsigned cells);
+    int unsigned chunk = cells_for(cfg.max_len) < 8 ? cells_for(cfg.max_len) : 8;
+    int unsigned input_idx = 1;
+    while (cells > 0) begin
+      int unsigned size = cells < chunk ? cells : chunk;
+      env.send(input_idx, prio, port, size * CELL_BYTES);
+      cells -= size;
+      input_idx = input_idx + 1 < cfg.num_input ? input_idx + 1 : 1;
+    end
+  endfunction
+
+  task start_case(cs_bm_set s, int unsigned prio);
+    levels_above(s);
+    configure(s, all_inputs());
+    env.soft_reset();
+    env.pfc_rx(PORT, NUM_PRIO_MAX'((1 << cfg.num_prio) - 1), 16'hFFFF);
+    env.pfc_rx(1, NUM_PRIO_MAX'(1 | (1 << prio)), 16'hFFFF);
+    env.wait_cycles(4);
+    env.watchdog_limit = 0;
+    env.source[0].ignore_pfc = 1;
+  endtask
+
+  task note_flow_control(int unsigned prio, output longint unsigned taken[NUM_INPUT_MAX],
+                         output logic [31:0] xoff_count[NUM_INPUT_MAX]);
+    for (int i = 0; i < cfg.num_input; i++) begin
+      taken[i] = env.pfc_taken_count[i];
+      env.read_ok(REG_XOFF_COUNT + 13'(4 * (8 * i + prio)), xoff_count[i]);
+    end
+  endtask
+
+  // Only input 0 may send PFC, and only when its priority went to XOFF
+  task check_flow_control(int unsigned prio, longint unsigned taken[NUM_INPUT_MAX],
+                          logic [31:0] xoff_count[NUM_INPUT_MAX], bit new_xoff, string label);
+    for (int i = 0; i < cfg.num_input; i++) begin
+      int unsigned more = i == 0 && new_xoff;
+      if (env.pfc_taken_count[i] != taken[i] + more)
+        bm_error($sformatf("err_cut_xoff %s: %0d PFC requests of input %0d, expected %0d", label,
+                           env.pfc_taken_count[i] - taken[i], i, more));
+      env.read_check(REG_XOFF_COUNT + 13'(4 * (8 * i + prio)), xoff_count[i] + more, '1,
+                     $sformatf("XOFF_COUNT(%0d,%0d), %s", i, prio, label));
+    end
+  endtask
+
+  task check_counts(int unsigned prio, int unsigned pool, int unsigned shared,
+                    int unsigned headroom, int unsigned input_shared, int unsigned occupancy,
+                    int unsigned peak, string label);
+    logic [12:0] k4 = 13'(4 * prio);
+    env.read_check(REG_POOL_USE, pool, '1, $sformatf("POOL_USE, %s", label));
+    env.read_check(REG_SHARED_USE + k4, shared, '1, $sformatf("SHARED_USE(0,%0d), %s", prio,
+                                                              label));
+    env.read_check(REG_HEADROOM_USE + k4, headroom, '1, $sformatf("HEADROOM_USE(0,%0d), %s", prio,
+                                                                  label));
+    env.read_check(REG_INPUT_SHARED, input_shared, '1, $sformatf("INPUT_SHARED(0), %s", label));
+    env.read_check(REG_OCCUPANCY + k4, occupancy, '1, $sformatf("OCCUPANCY(0,%0d), %s", prio,
+                                                                label));
+    env.read_check(REG_HEADROOM_PEAK + k4, peak, '1, $sformatf("HEADROOM_PEAK(0,%0d), %s", prio,
+                                                               label));
+    env.check_register(REG_POOL_USE);
+    env.check_register(REG_SHARED_USE + k4);
+    env.check_register(REG_HEADROOM_USE + k4);
+    env.check_register(REG_OCCUPANCY + k4);
+    env.check_register(REG_HEADROOM_PEAK + k4);
+  endtask
+
+  task end_case(int unsigned prio, int unsigned held, string label);
+    env.source[0].ignore_pfc = 0;
+    pause_all(0);
+    env.watchdog_limit = 20_000;
+    settle();
+    check_drained(prio, cut_cells() * CELL_BYTES, held + 1, label);
+    env.final_check();
+  endtask
+
+  // Headroom cells of (0,p) from a packet that the full pool refused, then
+  // a packet cut at its sop that the pool takes once other cells have left.
+  // Its stored cell joins the shared pool and the headroom cells stay, so
+  // the pool stays one cell past T_H - n and no input goes to XOFF.
+  task held_headroom_case();
+    longint unsigned taken[NUM_INPUT_MAX];
+    logic [31:0] xoff_count[NUM_INPUT_MAX];
+    int unsigned highest;
+    bit big = cfg.num_prio >= 4;
+    int unsigned prio = lossless_prio();
+    int unsigned n = cut_cells();
+    int unsigned held = big ? 19 : 3;
+    int unsigned extra = big ? 10 : 2;
+    string label = $sformatf("held headroom %0d, n %0d", held, n);
+    cs_bm_set s = watched_set(prio, big ? 100 : 8);
+    s.t_h = big ? 200 : 12;
+    s.t_h_n = big ? 100 : 12;
+    start_case(s, prio);
+
+    // The pool past T_H - held, then held cells into headroom
+    fill(0, 1, s.t_h - n);
+    fill(prio, 1, extra);
+    wait_stored();
+    env.send(0, prio, PORT, held * CELL_BYTES);
+    wait_stored();
+    env.read_check(REG_HEADROOM_USE + 13'(4 * prio), held, '1,
+                   $sformatf("HEADROOM_USE(0,%0d) before, %s", prio, label));
+
+    // The extra cells leave, so the pool takes exactly n more
+    env.pfc_rx(1, NUM_PRIO_MAX'(1 << prio), 0);
+    while (env.model.queue[8+prio].size() > 0) env.wait_cycles(1);
+    env.wait_cycles(8);
+    env.read_check(REG_POOL_USE, s.t_h - n, '1, $sformatf("POOL_USE before, %s", label));
+    note_flow_control(prio, taken, xoff_count);
+
+    // Cut at its sop
+    send_cut(prio, n);
+    poll(REG_POOL_USE, highest);
+    wait_stored();
+    if (highest > s.t_h - n + 1)
+      bm_error($sformatf("err_cut_xoff %s: POOL_USE read %0d, at most %0d allowed", label, highest,
+                         s.t_h - n + 1));
+    check_counts(prio, s.t_h - n + 1, 1, held, 1, held + 1, held, label);
+    check_flow_control(prio, taken, xoff_count, 0, label);
+    $display("err_cut_xoff %s: POOL_USE at most %0d over %0d reads", label, highest, POLLS);
+    end_case(prio, held, label);
+  endtask
+
+  // Shared cells of (0,p), then a packet cut at its sop that T_H_N sends to
+  // headroom. Its stored cell is the only headroom cell and the shared cells
+  // stay.
+  task held_shared_case();
+    longint unsigned taken[NUM_INPUT_MAX];
+    logic [31:0] xoff_count[NUM_INPUT_MAX];
+    int unsigned highest;
+    bit big = cfg.num_prio >= 4;
+    int unsigned prio = lossless_prio();
+    int unsigned n = cut_cells();
+    int unsigned held = big ? 19 : 3;
+    string label = $sformatf("held shared %0d, n %0d", held, n);
+    cs_bm_set s = watched_set(prio, big ? 100 : 8);
+    s.t_h_n = held + n - 1;
+    start_case(s, prio);
+
+    env.send(0, prio, PORT, held * CELL_BYTES);
+    wait_stored();
+    env.read_check(REG_SHARED_USE + 13'(4 * prio), held, '1,
+                   $sformatf("SHARED_USE(0,%0d) before, %s", prio, label));
+    note_flow_control(prio, taken, xoff_count);
+
+    // Cut at its sop, and XOFF from the headroom cell
+    send_cut(prio, n);
+    poll(REG_HEADROOM_USE + 13'(4 * prio), highest);
+    wait_stored();
+    if (highest > 1)
+      bm_error($sformatf("err_cut_xoff %s: HEADROOM_USE(0,%0d) read %0d, at most 1 allowed", label,
+                         prio, highest));
+    check_counts(prio, held, held, 1, held, held + 1, 1, label);
+    check_flow_control(prio, taken, xoff_count, 1, label);
+    $display("err_cut_xoff %s: HEADROOM_USE(0,%0d) at most %0d over %0d reads", label, prio,
+             highest, POLLS);
+    end_case(prio, held, label);
+  endtask
+
+  // Part of MIN(0,p) in use, then a packet cut at its sop whose remainder
+  // would just reach T_H_N. The decision takes reserved cells, so the stored
+  // cell is a reserved one and neither pool moves.
+  task reserved_case();
+    longint unsigned taken[NUM_INPUT_MAX];
+    logic [31:0] xoff_count[NUM_INPUT_MAX];
+    int unsigned highest;
+    bit big = cfg.num_prio >= 4;
+    int unsigned prio = lossless_prio();
+    int unsigned n = cut_cells();
+    int unsigned reserved = big ? 10 : 3;
+    int unsigned held = big ? 4 : 1;
+    string label = $sformatf("reserved %0d of %0d, n %0d", held, reserved, n);
+    cs_bm_set s = watched_set(prio, big ? 100 : 8);
+    s.reserved[prio] = reserved;
+    s.t_h = s.shared_size();
+    s.t_h_n = n - (reserved - held);
+    start_case(s, prio);
+
+    env.send(0, prio, PORT, held * CELL_BYTES);
+    wait_stored();
+    env.read_check(REG_OCCUPANCY + 13'(4 * prio), held, '1,
+                   $sformatf("OCCUPANCY(0,%0d) before, %s", prio, label));
+    note_flow_control(prio, taken, xoff_count);
+
+    send_cut(prio, n);
+    poll(REG_OCCUPANCY + 13'(4 * prio), highest);
+    wait_stored();
+    if (highest > held + 1)
+      bm_error($sformatf("err_cut_xoff %s: OCCUPANCY(0,%0d) read %0d, at most %0d allowed", label,
+                         prio, highest, held + 1));
+    check_counts(prio, 0, 0, 0, 0, held + 1, 0, label);
+    check_flow_control(prio, taken, xoff_count, 0, label);
+    $display("err_cut_xoff %s: OCCUPANCY(0,%0d) at most %0d over %0d reads", label, prio, highest,
+             POLLS);
+    end_case(prio, held, label);
+  endtask
+
+  function void send_cut(int unsigned prio, int unsigned n);
+    cs_bm_send item = env.packet(0, prio, PORT, n * CELL_BYTES);
+    item.cells = 1;
+  endfunction
 
 endclass
 
