@@ -85,7 +85,12 @@ headroom term, one queue per port and priority, the packet being sent on
 each port, the counters, the error log with its depth, ``IRQ_STATUS`` and
 the credits owed to each credit input. The staged and active sets are the
 registers 0x100 to 0x6FF, and ``CONFIG_APPLY`` computes the check bits from
-them.
+them. A packet cut at its sop is decided for all of its cells, and the model
+then adds only its stored cell, to the reserved pool when the decision took a
+reserved cell and otherwise to the pool of the remainder. For example, with
+19 headroom cells held on the same input and priority, a 20-cell packet cut
+at its sop that the shared pool takes leaves the headroom at 19 and the
+shared use at 1, where a release headroom first would have left 0 and 20.
 
 The interface leaves four windows, and the model handles each as follows.
 
@@ -96,7 +101,8 @@ The interface leaves four windows, and the model handles each as follows.
   error when none does. When the choices agree on the flag but leave
   different counters, it keeps the count that the block used last time the
   flag told them apart, and counts the case as guessed. Every test prints
-  both counts.
+  both counts. For a packet cut at its sop, each release so counts wholly
+  before or wholly after the sop's one update.
 * ``CONFIG_APPLY``. The model applies a set, and takes its ``BST_BUSY``
   state, in the cycle the command is taken. Tests that apply a set under
   load hold the counters still around the command (no cells in, every queue
@@ -250,8 +256,18 @@ size.
        to back never exceeds m + 1, no ``pfc_tx`` goes out and
        ``XOFF_COUNT`` stays the same. A lossless packet sent to headroom
        with ``HEADROOM`` at m + n, after a soft reset: ``HEADROOM_USE``
-       never exceeds m + 1 and ``HEADROOM_PEAK`` reads m + 1. Each packet
-       then leaves as one bad cell, and the address check ends the test.
+       never exceeds m + 1 and ``HEADROOM_PEAK`` reads m + 1. Three more
+       cases, where a 20-cell packet of priority 3 (the largest of priority
+       1 at the small size) lands beside cells of another pool of its input
+       and priority: beside headroom cells, taken by the shared pool with
+       the pool at T_H - 20, so the stored cell must join the shared pool
+       and no input may go to XOFF; beside shared cells, sent to headroom
+       by T_H_N; and with part of ``MIN`` in use, so the stored cell is a
+       reserved one and neither pool moves. They read ``POOL_USE``,
+       ``SHARED_USE``, ``HEADROOM_USE``, ``INPUT_SHARED``, ``OCCUPANCY``,
+       ``HEADROOM_PEAK`` and ``XOFF_COUNT`` and count the PFC requests of
+       every input. Each packet then leaves as one bad cell, and the address
+       check ends the test.
    * - ``err_index``
      - small
      - Priority or port at or above the count: ``MAL_INDEX``.
@@ -451,7 +467,7 @@ second including the reference.
 Failing tests
 -------------
 
-The lines below fail, and each stays in the suite. ``dv/bm/tests/findings.txt``
+The lines below fail, are marked ``known`` in the suite and stay in it. ``dv/bm/tests/findings.txt``
 gives every case with its stimulus, expectation and what was seen.
 
 =================================  =============================================
@@ -461,11 +477,10 @@ Line                               Reason
 ``2 small`` and ``3 full``         XOFF for a cycle and leaves its full length
                                    in ``HEADROOM_PEAK``, because the block
                                    counts its unstored cells before it
-                                   releases them
-``top random_mix 3 layout x``      F5: a lower priority starts 4 cycles after
-                                   a higher queue's pause has run out; the
-                                   chapter bounds the start of a pause but not
-                                   its end
+                                   releases them. The release takes headroom
+                                   cells first, so beside 19 headroom cells
+                                   a cut packet in the shared pool fills it
+                                   to ``T_H`` and puts every input in XOFF
 =================================  =============================================
 
 Not run
@@ -475,9 +490,7 @@ The SVA twins of the proofs (``dv/bm/sva``, ``formal/bm/README.rst``) are
 built into four suite lines, marked ``sva``: ``latency``, ``reset_traffic``
 and two random mixes. Line and branch coverage has not been measured. In Verilator (``SIM=verilator``) the 28
 layout lines of the suite were run once, with the bench as it stood before
-``err_cut_xoff`` and ``random_mix_sop_faults`` were added: 26 passed,
-``random_mix 3 layout x`` among them, since Verilator draws other random
-values from the same seed.
+``err_cut_xoff`` and ``random_mix_sop_faults`` were added: 26 passed, and
 ``err_sbe`` and ``err_dbe_free`` failed there. The free FIFO's RAM tap never
 flipped a bit in ``err_sbe``, and in ``err_dbe_free`` its flip showed up as
 a cell-link error, so the taps (a bind with a class inside the module, and a
