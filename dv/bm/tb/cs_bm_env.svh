@@ -195,7 +195,9 @@ class cs_bm_env;
     write = axi.taken_write;
     if (write != null) register_written(write.addr, write.data);
 
+    model.stall_cycle(cycle, cells_on_way());
     model.end_cycle(cycle);
+    model.stall_track(cycle);
     note_xoff();
     check_xoff_due();
     check_watchdog();
@@ -405,11 +407,12 @@ class cs_bm_env;
           xoff_due[i][p] = 0;
         end
       end
+      model.stall_pins(i, vector, cycle);
       if (vif.pfc_tx_ready[i]) begin
         if (debug)
           $display("%s cycle %0d: pfc_tx input %0d taken, XOFF 0x%02h, the model has 0x%02h", name,
                    cycle, i, vector, xoff_history[i][$].vector);
-        if (!xoff_seen(i, vector, 24))
+        if (!xoff_seen(i, vector, 24) && !stall_explains(i, vector))
           bm_error($sformatf("%s: pfc_tx of input %0d taken with XOFF 0x%02h, the model had 0x%02h",
                              name, i, vector, xoff_history[i][$].vector));
         if (pfc_taken_count[i] > 0 && vector != 0 && vector == pfc_taken_vector[i]) refreshes++;
@@ -432,6 +435,27 @@ class cs_bm_env;
       bm_error($sformatf("%s: input %0d held XOFF 0x%02h since a request at %0d ns, no refresh by %0d ns",
                          name, i, xoff_history[i][$].vector, pfc_taken_t_ns[i], t_ns));
     end
+  endfunction
+
+  // A request that the model cannot place can follow a stall cut that the
+  // block made ahead of the model
+  function bit stall_explains(int unsigned i, logic [NUM_PRIO_MAX-1:0] vector);
+    for (int j = 0; j < cfg.num_input; j++) begin
+      if (!model.stall_in_window(j, cycle)) continue;
+      if (model.stall_trial(j).xoff_vector(i) != vector) continue;
+      model.stall_cut(j, cycle, $sformatf("a pfc_tx of input %0d", i));
+      model.acct.eval_dirty(model.active);
+      note_xoff();
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Inputs with a cell presented and not yet answered
+  function logic [NUM_INPUT_MAX-1:0] cells_on_way();
+    logic [NUM_INPUT_MAX-1:0] busy = '0;
+    for (int i = 0; i < cfg.num_input; i++) busy[i] = presented[i].size() > 0;
+    return busy;
   endfunction
 
   function void check_xoff_due();
@@ -516,10 +540,16 @@ class cs_bm_env;
           BCMD_CONFIG_APPLY: begin
             command_bits = model.config_apply();
             command_status = cs_bm_model::status_of(command_bits);
-            if (command_bits == 0)
+            if (command_bits == 0) begin
               for (int i = 0; i < cfg.num_input; i++)
                 for (int p = 0; p < cfg.num_prio; p++)
                   source[i].credit_limit[p] = model.active.credits[8*i+p];
+              // The switch comes up to 256 cycles later, and an XOFF that
+              // new levels raise has no latency bound
+              note_xoff();
+              for (int i = 0; i < NUM_INPUT_MAX; i++)
+                for (int p = 0; p < NUM_PRIO_MAX; p++) xoff_due[i][p] = 0;
+            end
           end
           BCMD_SOFT_RESET: begin
             command_status = BST_OK;

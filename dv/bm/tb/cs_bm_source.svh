@@ -8,6 +8,8 @@ class cs_bm_send;
   bit sop_first;
   bit eop_last;
   bit ignore_credits;
+  // Cells that continue an open packet go out while their priority is paused
+  bit ignore_pause;
   longint unsigned id;
   longint unsigned at;
 
@@ -20,6 +22,7 @@ class cs_bm_send;
     sop_first = 1;
     eop_last = 1;
     ignore_credits = 0;
+    ignore_pause = 0;
     at = 0;
   endfunction
 endclass
@@ -178,7 +181,7 @@ class cs_bm_source;
     if (credit_mode && !packet.ignore_credits)
       return set_seen[packet.prio % NUM_PRIO_MAX] && credits[packet.prio % NUM_PRIO_MAX] >= int'(packet.cells > cells_for(packet.length) ? packet.cells
                                                    : cells_for(packet.length));
-    return !paused(packet.prio, t_ns);
+    return packet.ignore_pause || !paused(packet.prio, t_ns);
   endfunction
 
   // Next packet: the first that may start, keeping each priority's order. A

@@ -16,6 +16,7 @@ package cs_bm_tb_pkg;
   `include "cs_bm_test_perf.svh"
   `include "cs_bm_test_review.svh"
   `include "cs_bm_test_errors.svh"
+  `include "cs_bm_test_stall.svh"
   `include "cs_bm_test_control.svh"
   `include "cs_bm_test_random.svh"
   `include "cs_bm_test_memory.svh"
