@@ -31,10 +31,11 @@ input)              source keeps the channel's credits (never more than
                     for the pause time in its own quanta, resumes at a time of
                     0, and follows every refresh. A partner set to ignore PFC
                     drops the requests instead and counts the packets it starts
-                    while told XOFF. As a credit sender it keeps its own count
-                    per priority, replaced by ``set`` and raised by increments
-                    after a set delay, and starts a packet only with credits
-                    for all of its cells. It sends a cell without sop with the
+                    while told XOFF. The rest of an open packet can be sent
+                    while its priority is paused. As a credit sender it keeps
+                    its own count per priority, replaced by ``set`` and raised
+                    by increments after a set delay, and starts a packet only
+                    with credits for all of its cells. It sends a cell without sop with the
                     priority of its previous packet, because the block may join
                     the cell to that packet and return its credit there.
 Ports (one per      A transmit FIFO of set depth (at most 255) that grants its
@@ -87,7 +88,7 @@ the credits owed to each credit input. The staged and active sets are the
 registers 0x100 to 0x6FF, and ``CONFIG_APPLY`` computes the check bits from
 them.
 
-The interface leaves four windows, and the model handles each as follows.
+The interface leaves five windows, and the model handles each as follows.
 
 * Admission window. A release whose ``deq`` came in the cycle of a sop's
   ``enq_rsp`` or the one before may count in its decision or not. The model
@@ -110,11 +111,32 @@ The interface leaves four windows, and the model handles each as follows.
   boundary and no pause touched it for four cycles, or when its own queue
   was paused by a transfer two or more cycles before with ``t_ns`` still
   below the pause's end.
+* Stall of an open packet. The model cannot see the cycle in which the
+  block's XOFF changes, so it follows the XOFF of each PFC input with
+  lossless priorities as ``pfc_tx`` shows it (valid, ready or not). The cut
+  may come from ``STALL`` cycles after the ``enq_rsp`` of the input's last
+  cell, or after the start of the XOFF on ``pfc_tx`` less 8 cycles when that
+  is later, and must have come ``STALL`` + 8 cycles after the later of that
+  ``enq_rsp`` and the first ``pfc_tx`` with the XOFF. Inside that window the
+  model makes the cut when the pins first show it: a cell of the input
+  discarded inside the stored packet, or its sop stored, the packet's stored
+  cells on ``deq``, a ``pfc_tx`` that only the released cells explain, or a
+  sop of another input whose drop flag only they explain. At the close of
+  the window it makes the cut itself, unless a cell of the input is on its
+  way. A cut shown before the window opens, on a credit input, on an input
+  without lossless priorities, or while neither the pins nor the model show
+  an XOFF on the input is an error, and so is a missing cut, which leaves
+  the model with a bad packet to send and XON to expect. A sop of the input
+  discarded inside the window, which the cut could have dropped as well, is
+  taken as a sop inside the packet and counted as guessed. Every test that
+  has a stall prints the cuts, those made at the close of the window and
+  the guesses.
 
 Latency bounds are checked on every transfer where the interface gives one:
 ``enq_rsp`` no sooner than four cycles after the cell (exactly four in
 ``latency``), ``pfc_tx`` with the new XOFF at most six cycles after the
-``enq_rsp`` of the sop that made it true, a refresh within ``REFRESH_NS``
+``enq_rsp`` of the sop that made it true (an XOFF that new levels from
+``CONFIG_APPLY`` raise has no bound), a refresh within ``REFRESH_NS``
 (plus 100 ns) while XOFF holds, and in ``latency`` and
 ``err_pfc_disabled`` the sop on ``deq`` at most nine cycles after the eop was
 presented.
@@ -244,6 +266,39 @@ deadlock pair runs two blocks at the layout size.
      - A lossy 20-cell packet cut at its sop on an input whose lossless
        priority watches T_H_N at 20: the 19 cells it did not store go back
        at once, so no XOFF is raised and no ``pfc_tx`` goes out.
+   * - ``stall_headroom``
+     - full, layout, small
+     - The sop of a three-cell packet of lossless priority 0 on input 0 and
+       then nothing of it, admitted to headroom (T_H_N at 2, every XOFF and
+       XON level at the pool size, ``PAUSE_QUANTA`` 1,000, ``REFRESH_NS``
+       3,000), and a partner that obeys PFC with a one-cell packet waiting.
+       The packet's stored cell comes out on ``deq`` as a one-cell bad
+       packet, at its address, between ``STALL`` cycles after the sop's
+       ``enq_rsp`` and 16 cycles after the close of the window; XON follows,
+       no more refreshes go out than fit before the close, and the partner's
+       next packet is delivered. ``HEADROOM_USE``, ``INPUT_SHARED`` and
+       ``OCCUPANCY`` read 0, ``MALFORMED(0)`` 1 and the log holds one
+       ``BERR_MALFORMED`` entry of kind ``MAL_STALL`` for input 0 and
+       priority 0.
+   * - ``stall_shared``
+     - full, layout, small
+     - The same with no headroom and T_H_N at 3, so the three cells are
+       taken from the shared pool and the input's shared use holds the XOFF.
+   * - ``stall_cell``
+     - layout
+     - The open packet of ``stall_headroom`` continued by its second and
+       third cells, each taken 4 cycles before the earliest cycle at which
+       the stall could end it (``STALL`` - 7 cycles after the previous
+       ``enq_rsp``), while priority 0 stays in XOFF: both are stored, the
+       packet ends good at its eop, and nothing is counted or logged.
+   * - ``stall_xon``
+     - layout
+     - The open packet of ``stall_shared``, then T_H_N raised to 6 so that
+       XON goes out before ``STALL`` cycles: nothing is cut over twice
+       ``STALL`` and ``INPUT_SHARED(0)`` still reads 3. T_H_N back at 3
+       raises the XOFF again, and the packet comes out bad no earlier than
+       ``STALL`` - 8 cycles after that XOFF request, with the checks of
+       ``stall_headroom`` after it.
    * - ``err_index``
      - small
      - Priority or port at or above the count: ``MAL_INDEX``.
@@ -443,7 +498,7 @@ second including the reference.
 Failing tests
 -------------
 
-Two lines of the suite fail, and each stays in it. ``dv/bm/tests/findings.txt``
+The lines below fail, and each stays in the suite. ``dv/bm/tests/findings.txt``
 gives every case with its stimulus, expectation and what was seen.
 
 =================================  =============================================
@@ -452,6 +507,19 @@ Line                               Reason
 ``top err_cut_xoff 1 layout``      F6: a packet cut at its sop cell raises
                                    XOFF for a cycle, because the block counts
                                    its unstored cells before it releases them
+``top stall_headroom 1 full``      the block ends an open packet only at the
+                                   input's next cell, so the packet keeps its
+                                   priority in XOFF and nothing comes out on
+                                   ``deq``; the model makes the cut at the
+                                   close of the window, and the test reports
+                                   the missing bad packet and ``MALFORMED(0)``
+                                   at 0
+``top stall_headroom 1 layout``    the same
+``top stall_headroom 1 small``     the same
+``top stall_shared 1 full``        the same, with the cells in the shared pool
+``top stall_shared 1 layout``      the same
+``top stall_shared 1 small``       the same
+``top stall_xon 1 layout``         the same, once the XOFF is raised again
 ``top random_mix 3 layout x``      F5: a lower priority starts 4 cycles after
                                    a higher queue's pause has run out; the
                                    chapter bounds the start of a pause but not

@@ -531,6 +531,11 @@ class cs_bm_model;
     return trial;
   endfunction
 
+  function bit stall_any_window(longint unsigned cycle);
+    for (int j = 0; j < cfg.num_input; j++) if (stall_in_window(j, cycle)) return 1;
+    return 0;
+  endfunction
+
   // Could the block have given a sop of (i,p) and n cells this drop flag,
   // with the counters a, under any choice of the admission window?
   function bit admit_fits(cs_bm_acct a, int unsigned i, int unsigned p, int unsigned n,
@@ -572,8 +577,10 @@ class cs_bm_model;
       if (!sop_in_range(c) || !trial.admitted(trial.decide(active, i, c.prio, n))) stall_guessed++;
       return;
     end
+    // Objects made here would draw on the thread's random numbers, so the
+    // trials wait for an input inside its window to keep each seed's stimulus
     if (!c.sop || state[i] == IN_DROPPED || !sop_in_range(c)) return;
-    if (admit_fits(acct, i, c.prio, n, seen_drop)) return;
+    if (!stall_any_window(cycle) || admit_fits(acct, i, c.prio, n, seen_drop)) return;
     for (int j = 0; j < cfg.num_input; j++)
       if (j != i && stall_in_window(j, cycle) && admit_fits(stall_trial(j), i, c.prio, n, seen_drop)) begin
         stall_cut(j, cycle, $sformatf("the decision of a sop of input %0d", i));
