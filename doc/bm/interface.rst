@@ -14,9 +14,9 @@ Sizes come from ``CFG`` (``cs_bm_cfg_t`` in ``rtl/bm/cs_bm_pkg.sv``). NI,
 NP and NQ below are ``CFG.num_input``, ``CFG.num_port`` and
 ``CFG.num_prio``.
 
-========================  ====  ==========================  ==========================================
+========================= ====  ==========================  ==========================================
 Port                      Dir   Type                        Meaning
-========================  ====  ==========================  ==========================================
+========================= ====  ==========================  ==========================================
 ``clk_i``                 in    logic                       clock, 400 MHz
 ``rst_ni``                in    logic                       asynchronous reset, active low
 ``init_done_o``           out   logic                       low in reset, at start-up and after a soft
@@ -40,35 +40,35 @@ Port                      Dir   Type                        Meaning
 ``t_ns_i``                in    logic [63:0]                time in ns, never decreasing
 ``s_axi_*``               --    AXI4-Lite                   32-bit data, 13-bit byte address
 ``irq_o``                 out   logic                       interrupt, active high, level
-========================  ====  ==========================  ==========================================
+========================= ====  ==========================  ==========================================
 
 Structs
 -------
 
-=================  ==================  ====  =====================================================
-Struct             Field               Bits  Meaning
-=================  ==================  ====  =====================================================
-``cs_bm_cell_t``   ``sop``             1     first cell of a packet
-                   ``eop``             1     last cell of a packet
-                   ``prio``            3     priority of the packet, on every cell
-                   ``port``            3     egress port of the packet, on every cell
-                   ``length``          14    packet length in bytes, read on sop only
-``cs_bm_enq_rsp_t`` ``input_idx``      3     input of the cell
-                   ``addr``            13    cell address, valid when ``drop`` is low
-                   ``drop``            1     the cell was discarded and holds no address
-``cs_bm_deq_t``    ``port``            3     egress port
-                   ``prio``            3     priority
-                   ``addr``            13    cell address
-                   ``sop``             1     first cell of the packet
-                   ``eop``             1     last cell of the packet
-                   ``length``          14    packet length in bytes, on sop (as the input gave it)
-                   ``bad``             1     the packet is damaged and the port must drop it
-``cs_bm_pfc_t``    ``class_enable``    8     priorities the request speaks for
-                   ``pause_time[8]``   16    pause per priority in quanta of 512 bit times
-``cs_bm_credit_t`` ``prio``            3     priority
-                   ``count``           14    cells
-                   ``set``             1     the count replaces the sender's count
-=================  ==================  ====  =====================================================
+===================  ==================  ====  =====================================================
+Struct               Field               Bits  Meaning
+===================  ==================  ====  =====================================================
+``cs_bm_cell_t``     ``sop``             1     first cell of a packet
+                     ``eop``             1     last cell of a packet
+                     ``prio``            3     priority of the packet, on every cell
+                     ``port``            3     egress port of the packet, on every cell
+                     ``length``          14    packet length in bytes, read on sop only
+``cs_bm_enq_rsp_t``  ``input_idx``       3     input of the cell
+                     ``addr``            13    cell address, valid when ``drop`` is low
+                     ``drop``            1     the cell was discarded and holds no address
+``cs_bm_deq_t``      ``port``            3     egress port
+                     ``prio``            3     priority
+                     ``addr``            13    cell address
+                     ``sop``             1     first cell of the packet
+                     ``eop``             1     last cell of the packet
+                     ``length``          14    packet length in bytes, on sop (as the input gave it)
+                     ``bad``             1     the packet is damaged and the port must drop it
+``cs_bm_pfc_t``      ``class_enable``    8     priorities the request speaks for
+                     ``pause_time[8]``   16    pause per priority in quanta of 512 bit times
+``cs_bm_credit_t``   ``prio``            3     priority
+                     ``count``           14    cells
+                     ``set``             1     the count replaces the sender's count
+===================  ==================  ====  =====================================================
 
 Channels and credits
 --------------------
@@ -94,10 +94,12 @@ Cells, packets and their answers
 
 The block takes at most one cell per cycle from all inputs, round robin
 among the inputs with a queued cell, and keeps each input's cells in order.
-Each taken cell gets exactly one ``enq_rsp``, in the order the cells were
-taken, three cycles after it was taken. A cell presented in cycle c on an
-input whose queue is empty, while no other input has a cell queued, is taken
-in cycle c+1 and answered in cycle c+4.
+After a reset or a soft reset the round robin may start at any input. Each
+taken cell gets exactly one ``enq_rsp``, in the order the cells were taken,
+three cycles after it was taken. A cell presented in cycle c on an input
+whose queue is empty, while no other input has a cell queued, is taken in
+cycle c+1 and answered in cycle c+4. A cell counts as queued up to and
+including the cycle in which it is taken.
 
 A packet is a sop cell, further cells, and an eop cell. A packet of L bytes
 has ``ceil(L / 128)`` cells, and L must be 64 to ``CFG.max_len`` (9,216).
@@ -108,14 +110,23 @@ the length, from the sop cell.
 Each input is in one of three states: between packets, inside a stored
 packet, or inside a dropped packet. A cell does the following:
 
-=======================  ================================  ================================================
+=======================  ================================= ================================================
 State                    Cell                              Outcome
-=======================  ================================  ================================================
+=======================  ================================= ================================================
 between packets          sop, input disabled               discarded, counted as a disabled drop
 between packets          sop, length or index out of range discarded, malformed (``MAL_LENGTH``,
-                                                           ``MAL_INDEX``), and the input discards up to
-                                                           the next sop
+                                                           ``MAL_INDEX``, and a sop with both is
+                                                           ``MAL_LENGTH``), and the input discards up
+                                                           to the next sop
 between packets          sop, in range                     admission (below): stored, or discarded as a
+                                                           dropped packet
+between packets          sop with eop, in range, more      admission for all its cells: stored and
+                         than one cell                     appended as bad at once, the rest released
+                                                           (``MAL_CUT``), or discarded as a dropped
+                                                           packet, which is not malformed
+between packets          sop without eop, in range, one    admission: stored and appended as bad at
+                         cell                              once, later cells up to the next sop are
+                                                           discarded (``MAL_LONG``), or discarded as a
                                                            dropped packet
 between packets          no sop, input disabled            discarded, counted as a disabled drop
 between packets          no sop                            discarded, malformed (``MAL_NO_SOP``)
@@ -131,49 +142,53 @@ inside a stored packet   sop                               discarded; the stored
                                                            bad packet, the rest of the reservation is
                                                            released, and the input discards up to the
                                                            next sop (``MAL_SOP_INSIDE``)
-inside a stored packet   none for ``STALL`` cycles, with   the stored cells are appended as a bad
-                         a lossless priority in XOFF       packet, the rest of the reservation is
+inside a stored packet   none for ``STALL`` cycles         the stored cells are appended as a bad
+                                                           packet, the rest of the reservation is
                                                            released, and the input discards up to the
                                                            next sop (``MAL_STALL``, below)
 inside a dropped packet  not sop                           discarded, the packet ends at its eop
 inside a dropped packet  sop                               discarded, malformed (``MAL_SOP_INSIDE``), and
                                                            the input discards up to the next sop
-=======================  ================================  ================================================
+=======================  ================================= ================================================
 
-A sop with eop on the same cell is a one-cell packet. The last cell is the
-``ceil(L / 128)``-th. "Discards up to the next sop" leaves the input between
+A sop with eop on the same cell of a packet of one cell is a whole packet.
+The last cell is the ``ceil(L / 128)``-th. "Discards up to the next sop" leaves the input between
 packets, except that the non-sop cells on the way are not counted again. The
 enable of an input is sampled at each sop, so a packet that was admitted
 finishes even if the input is disabled on the way. Cells discarded after a
 soft reset, until each input's next sop, are not counted as malformed.
 
-A stored packet must not be left open by its sender, because only the
-input's next cell would end it, and a PFC partner paused by the packet's own
-reservation would never send that cell. So an input is counted as stalled in
-every cycle in which it is inside a stored packet, takes no cell, and has a
-lossless priority in XOFF (any of them, whatever holds it there). After
-``STALL`` = ``CFG.stall_cycles`` (1,024 cycles, 8 at the formal size)
-stalled cycles in a row the packet ends as stalled (``MAL_STALL``), with no
-cell and no ``enq_rsp``: its stored cells are appended as a bad packet, the
-rest of its reservation is released, ``MALFORMED`` is counted, and the error
-is logged with the packet's priority. A take of the input or a cycle without
-XOFF on its lossless priorities starts the count again. The first cell of
-the input taken after the ``STALL``-th stalled cycle finds the input
-discarding up to the next sop, and a cell taken before it is handled as
-usual. Seen at the pins, the append and the release take effect no earlier
-than ``STALL`` cycles after the ``enq_rsp`` of the input's last cell, and
-no later than ``STALL`` + 8 cycles after the later of that ``enq_rsp`` and
-the first ``pfc_tx`` of the input with the priority in XOFF, with the
-channel ready. For example, a partner that obeys PFC and sends the sop of
-a three-cell lossless packet into headroom, and then nothing, is paused by
-that packet. About ``STALL`` cycles later the packet ends as stalled, its
-three cells of headroom come back, and the XON request follows. A credit
-input never stalls, since its priorities have no XOFF.
+A sender must present each cell of a packet within ``STALL`` =
+``CFG.stall_cycles`` cycles (1,024, and 8 at the formal size) of the cell
+before it. A partner that keeps to its line rate does so by far: at 25 Gb/s
+a cell of 128 bytes takes about 16 cycles. A packet whose sender breaks off
+would otherwise stay open until the input's next cell, holding its
+reservation. On a PFC input that reservation can keep the input, or through
+the pool every input, in XOFF, so the partner would never send that cell.
+The block therefore ends a stored packet whose input has had no cell for
+``STALL`` cycles, on every input. The count starts in the cycle after the
+take of the input's last cell (three cycles before that cell's
+``enq_rsp``), advances in every cycle in which the input is inside a stored
+packet and its cell queue is empty, and starts again at the next take. When
+it reaches ``STALL`` the packet ends as stalled (``MAL_STALL``), with no cell
+and no ``enq_rsp``: its stored cells are appended as a bad packet, the rest
+of its reservation is released as for any cut, ``MALFORMED`` is counted, and
+the error is logged with the packet's priority. With E the cycle of the last
+cell's ``enq_rsp``, a cell of the input presented in cycle E + ``STALL`` - 4
+or earlier is handled as usual, and one presented later finds the input
+discarding up to the next sop, silently and with credit returns on a credit
+input. The append and the release take effect by E + ``STALL`` + 8 +
+``num_input``, and a sop taken after them is decided with the release
+counted. For example, a partner sends the sop of a three-cell lossless
+packet into headroom and then breaks off. The packet's headroom raises XOFF,
+and about ``STALL`` cycles later the packet ends as stalled. Its two unstored
+cells come back then, and the stored sop, in headroom, when its bad packet
+leaves on ``deq``, which lets the XON request go out.
 
 Every stored cell gets the address in its ``enq_rsp`` and every discarded
-cell gets ``drop`` high. A packet joins its queue when its last stored cell
-is taken, so a port never sees part of a packet, and a dropped packet never
-touches the queues.
+cell gets ``drop`` high. A packet joins its queue after its last stored cell
+(see "Queues and egress"), so a port never sees part of a packet, and a
+dropped packet never touches the queues.
 
 Admission
 ~~~~~~~~~
@@ -205,13 +220,16 @@ cell leaves on ``deq`` it is released in the opposite order: from headroom
 while ``hdr(i,p) > 0``, else from the shared pool while ``shared(i,p) > 0``,
 else from the reserved pool. A cut packet releases the cells it did not
 store, in the same order, when it is appended. A packet cut at its own sop
-(a sop with eop and more than one cell) is admitted and released in one
-update: the decision counts all n cells, and the counters then take the
-admission of n cells and the release of n - 1 together, so no counter, read,
-peak or XOFF condition ever sees the n - 1 cells that were not stored. For
-example, with m cells in the input's shared use and no reserved cells, a
-20-cell packet cut at its sop and admitted to the shared pool raises
-``in_shared(i)`` from m to m + 1, and passes ``T_H_N`` = m + 20.
+(a sop with eop and more than one cell) is decided for all of its n cells,
+and then counts only its stored cell, in one update: in the reserved pool if
+the decision took any cell from there (a > 0), and otherwise in the pool
+that its remainder went to. No counter, read, peak or XOFF condition ever
+sees the n - 1 cells that were not stored. For example, with m cells in the
+input's shared use and no reserved cells, a 20-cell packet cut at its sop
+and admitted to the shared pool raises ``in_shared(i)`` from m to m + 1, and
+passes ``T_H_N`` = m + 20. A free whose ``deq`` falls in the window below
+applies wholly before or wholly after the sop's update, and both end states
+are allowed.
 
 The decision for a sop counts every cell whose ``deq`` came 2 or more cycles
 before the sop's ``enq_rsp``, and no cell whose ``deq`` came after it. A cell
@@ -223,16 +241,19 @@ Queues and egress
 -----------------
 
 Queue q = 8 * port + priority keeps its packets in the order they were
-appended, and each packet's cells in the order they were taken. A port holds
-a credit count, zero after reset and unchanged by a soft reset, which each
-``port_credit_i`` pulse raises by one and each ``deq`` to the port lowers by
-one. The port must never return more than 255 credits beyond what it has
-received.
+appended, and each packet's cells in the order they were taken. A packet
+joins its queue in the cycle of the ``enq_rsp`` of its last stored cell. A
+port holds a credit count, zero after reset and unchanged by a soft reset,
+which each ``port_credit_i`` pulse raises by one and each ``deq`` to the port
+lowers by one. The port must never return more than 255 credits beyond what
+it has received.
 
 A port is eligible when it holds a credit and either is inside a packet or
 has a nonempty queue that is not paused and not frozen. At a packet boundary
 a port starts the packet at the head of its highest nonempty, unpaused and
 unfrozen queue, priority 7 being the highest, and stays with it to its eop.
+A packet that joined a higher queue two or more cycles before a lower
+packet's sop is sent first, and one that joined later may go either way.
 Among eligible ports the block sends round robin, at most one cell per cycle
 in all, and one cell per two cycles on one port. A packet whose eop cell was
 presented in cycle c, uncontended as above, on an idle port with a credit and
@@ -301,9 +322,9 @@ lossless priorities: ``class_enable`` is the input's lossless mask, and
 other. ``pfc_tx_valid_o`` rises when the state of any lossless priority
 changes, and again every ``REFRESH_NS`` of ``t_ns_i`` after the last taken
 request while any priority is in XOFF. A change while a request waits
-updates the waiting request. A packet that its sender leaves open holds
-its input in XOFF for at most ``STALL`` cycles, after which it ends as
-stalled (see "Cells, packets and their answers"). The XOFF latency is bounded: with the channel
+updates the waiting request. A packet that its sender leaves open ends as
+stalled (see "Cells, packets and their answers"), and its stored cells
+then leave as a bad packet by the usual rules. The XOFF latency is bounded: with the channel
 ready, ``pfc_tx_valid_o`` rises at most 6 cycles after the ``enq_rsp`` of the
 sop whose admission made the XOFF condition true, which is at most 8 cycles
 after the admission itself. XON has no stated bound, because nothing is sized
@@ -335,10 +356,12 @@ Reset and soft reset
 There is one clock domain. While ``rst_ni`` is low and until
 ``init_done_o`` rises, no input is granted a credit and no cell is taken.
 ``init_done_o`` rises at most 64 cycles after ``rst_ni`` rises. Register
-reads and writes are taken once ``rst_ni`` is high. A reset clears every
-queue, counter, pause, port credit and the error log, returns the staged and
-active configuration sets to their reset values (below) and disables every
-input.
+reads and writes are taken once ``rst_ni`` is high. ``rst_ni`` may be
+asserted at any time and must be released synchronously to ``clk_i``, for
+example by the integrator's reset synchronizer, as AXI already asks of its
+reset. A reset clears every queue, counter, pause, port credit and the error
+log, returns the staged and active configuration sets to their reset values
+(below) and disables every input.
 
 The ``SOFT_RESET`` command clears the queues, the occupancy counters, the
 statistics counters, the error log and the free list, restarts the credits of
@@ -358,7 +381,8 @@ allocation. The block cannot tell the other cells that a credit input sent
 before it received the ``set`` from later ones, and returns their credits by
 the usual rules, so a sender that keeps sending across a soft reset can end
 up holding more than ``CREDITS``. Senders are expected to stop before
-software issues a soft reset and to wait for the ``set``.
+software issues a soft reset and to wait for the ``set``. A credit sender
+then begins again with a sop.
 
 Register map
 ------------
@@ -556,6 +580,19 @@ a free and a fresh address in one cycle        both; the freed address waits ``f
 ``pfc_rx`` and a packet start on the queue     the start wins in cycles c and c+1 (see "Pause")
 a change of XOFF and a waiting PFC request     the waiting request takes the new state
 a credit return and a waiting credit transfer  the waiting transfer's count grows
-``INPUT_ENABLE`` cleared inside a packet       the packet completes; later cells are discarded
+``INPUT_ENABLE`` cleared inside a packet       the packet completes if its sender goes on, or
+                                               ends as stalled if it stops; later cells are
+                                               discarded
+stall ends of several inputs in one cycle      one per cycle, in any order, each in place of
+                                               one take, all within the bound of the rule
+a stall end and a cell of the same input       the rule's window decides
+a stall end and ``SOFT_RESET``                 a stall end not yet applied when the soft reset
+                                               starts is dropped with the packet
+an ``INPUT_ENABLE`` write and a sop            the sop sees the new value if it is taken in or
+                                               after the cycle in which the write is applied
+                                               (its ``enq_rsp`` comes three or more cycles
+                                               after that cycle), and the old value otherwise
+``LOG_POP`` and an entry into an empty log     in the same cycle, the pop does nothing and the
+                                               entry stays
 ``SOFT_RESET`` in mid-traffic                  as in "Reset and soft reset"
 =============================================  ===================================================
