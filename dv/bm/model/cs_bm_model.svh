@@ -27,18 +27,18 @@ class cs_bm_model;
   // Discarding up to the next sop after a soft reset, which returns no credit
   bit reset_skip[NUM_INPUT_MAX];
 
-  // Stall of an open packet. The block's own XOFF cycle is not seen, so the
-  // model takes the cut anywhere in the window that the pins give: from the
-  // enq_rsp of the input's last cell and the XOFF episode that pfc_tx showed.
+  // Stall of an open packet. The limit is exact at the pins, so the model
+  // decides the end in the cycle the count reaches STALL. The append and the
+  // release land anywhere up to the bound, so they wait in stall_packet until
+  // the pins show them or the bound has passed.
   longint unsigned last_rsp[NUM_INPUT_MAX];
-  longint unsigned tx_xoff_first[NUM_INPUT_MAX];
-  longint unsigned tx_xon_last[NUM_INPUT_MAX];
-  longint unsigned model_xon_last[NUM_INPUT_MAX];
-  bit model_xoff_on[NUM_INPUT_MAX];
+  cs_bm_packet stall_packet[NUM_INPUT_MAX];
+  longint unsigned stall_from[NUM_INPUT_MAX];
+  longint unsigned stall_bound[NUM_INPUT_MAX];
   longint unsigned stall_cuts;
-  longint unsigned stall_forced;
+  longint unsigned stall_late;
   longint unsigned stall_guessed;
-
+  bit debug_stall;
 
   // Queues
   cs_bm_packet queue[NUM_QUEUE_MAX][$];
@@ -120,8 +120,9 @@ class cs_bm_model;
     window_ambiguous = 0;
     window_guessed = 0;
     stall_cuts = 0;
-    stall_forced = 0;
+    stall_late = 0;
     stall_guessed = 0;
+    debug_stall = $test$plusargs("DEBUG");
     clear_state(IN_BETWEEN);
   endfunction
 
@@ -144,10 +145,9 @@ class cs_bm_model;
       disabled_drops[i] = 0;
       acct.changed[i] = 1;
       last_rsp[i] = 0;
-      tx_xoff_first[i] = 0;
-      tx_xon_last[i] = 0;
-      model_xon_last[i] = 0;
-      model_xoff_on[i] = 0;
+      stall_packet[i] = null;
+      stall_from[i] = 0;
+      stall_bound[i] = 0;
     end
     for (int q = 0; q < NUM_QUEUE_MAX; q++) begin
       queue[q].delete();
@@ -449,6 +449,7 @@ class cs_bm_model;
 
   // Apply every release at once, for checks at rest
   function void settle();
+    for (int i = 0; i < cfg.num_input; i++) stall_apply(i, 64'hFFFF_FFFF_FFFF_FFF0, "a check at rest");
     end_cycle(64'hFFFF_FFFF_FFFF_FFF0);
   endfunction
 
@@ -457,83 +458,77 @@ class cs_bm_model;
   // Open packets that end as stalled
   // -------------------------------------------------------------------------
 
-  function bit stall_applies(int unsigned i);
-    return state[i] == IN_STORED && current[i] != null && !active.credit_mode[i]
-        && active.lossless[i] != 0;
+  function longint unsigned stall_decided_at(int unsigned i);
+    return last_rsp[i] + cfg.stall_cycles - 3;
   endfunction
 
-  // No cut before STALL cycles from the last take or from the start of the
-  // XOFF on pfc_tx, less 8 cycles for the pins to lag the block
-  function longint unsigned stall_earliest(int unsigned i);
-    longint unsigned from = last_rsp[i];
-    longint unsigned change = tx_xoff_first[i] > tx_xon_last[i] ? tx_xoff_first[i] : tx_xon_last[i];
-    if (change > from + 8) from = change - 8;
-    return from + cfg.stall_cycles;
-  endfunction
-
-  function bit stall_xoff(int unsigned i, longint unsigned cycle);
-    return tx_xoff_first[i] > tx_xon_last[i] || acct.xoff_vector(i) != 0
-        || model_xon_last[i] + 8 > cycle;
-  endfunction
-
-  // The last cycle by which the cut must have come, or 0 while pfc_tx shows
-  // no XOFF on the input
-  function longint unsigned stall_deadline(int unsigned i);
-    longint unsigned from = last_rsp[i];
-    if (tx_xoff_first[i] <= tx_xon_last[i]) return 0;
-    if (tx_xoff_first[i] > from) from = tx_xoff_first[i];
-    return from + cfg.stall_cycles + 8;
-  endfunction
-
-  function bit stall_in_window(int unsigned i, longint unsigned cycle);
-    return stall_applies(i) && cycle >= stall_earliest(i) && stall_xoff(i, cycle);
-  endfunction
-
-  // A pfc_tx of input i, valid in this cycle
-  function void stall_pins(int unsigned i, logic [NUM_PRIO_MAX-1:0] vector, longint unsigned cycle);
-    if ((vector & active.lossless[i]) == 0) tx_xon_last[i] = cycle;
-    else if (tx_xoff_first[i] <= tx_xon_last[i]) tx_xoff_first[i] = cycle;
-  endfunction
-
-  // The model's own XOFF, after the evaluation of the cycle
-  function void stall_track(longint unsigned cycle);
+  // The count reaches STALL unless a cell of the input was presented by
+  // E + STALL - 4, E being the last enq_rsp. first_presented is the cycle of
+  // the oldest cell on its way per input, or all ones.
+  function void stall_cycle(longint unsigned cycle, longint unsigned first_presented[NUM_INPUT_MAX]);
+    for (int i = 0; i < cfg.num_input; i++)
+      if (stall_packet[i] != null && cycle >= stall_bound[i] + 3) begin
+        stall_late++;
+        stall_apply(i, cycle, "the bound");
+      end
     for (int i = 0; i < cfg.num_input; i++) begin
-      bit on = acct.xoff_vector(i) != 0;
-      if (model_xoff_on[i] && !on) model_xon_last[i] = cycle;
-      model_xoff_on[i] = on;
+      if (state[i] != IN_STORED || current[i] == null) continue;
+      if (cycle < stall_decided_at(i) || first_presented[i] < stall_decided_at(i)) continue;
+      stall_decide(i, cycle);
     end
   endfunction
 
-  // The open packet of input i ends as stalled; how names what showed it
-  function void stall_cut(int unsigned i, longint unsigned cycle, string how);
-    if (state[i] != IN_STORED || current[i] == null) return;
-    if (!stall_applies(i))
-      bm_error($sformatf("stall cut of input %0d shown by %s, a credit input or one without lossless priorities",
-                         i, how));
-    else if (cycle < stall_earliest(i))
-      bm_error($sformatf("stall cut of input %0d shown by %s in cycle %0d, before the window that opens in cycle %0d (last enq_rsp in cycle %0d)",
-                         i, how, cycle, stall_earliest(i), last_rsp[i]));
-    else if (!stall_xoff(i, cycle))
-      bm_error($sformatf("stall cut of input %0d shown by %s in cycle %0d, with none of its lossless priorities in XOFF",
-                         i, how, cycle));
+  // Later cells find the input discarding up to the next sop; the error is
+  // counted and logged now, and the append and release wait
+  function void stall_decide(int unsigned i, longint unsigned cycle);
     stall_cuts++;
     count_malformed(i, MAL_STALL, current[i].prio, 1);
-    append(i, 1, cycle);
+    stall_packet[i] = current[i];
+    stall_from[i] = cycle;
+    stall_bound[i] = last_rsp[i] + cfg.stall_cycles + 8 + cfg.num_input;
+    current[i] = null;
     state[i] = IN_SKIP;
   endfunction
 
-  // The counters as they would stand after the cut of input i's open packet
-  function cs_bm_acct stall_trial(int unsigned i);
-    cs_bm_acct trial = acct.copy();
-    for (int c = current[i].addrs.size(); c < current[i].cells; c++)
-      trial.release_cell(active, i, current[i].prio);
+  function bit stall_pending(int unsigned i);
+    return stall_packet[i] != null;
+  endfunction
+
+  function bit stall_any_pending();
+    for (int j = 0; j < cfg.num_input; j++) if (stall_pending(j)) return 1;
+    return 0;
+  endfunction
+
+  // The stored cells of a stalled packet join their queue as a bad packet,
+  // and the rest of its reservation goes back
+  function void stall_apply(int unsigned i, longint unsigned cycle, string how);
+    cs_bm_packet open = current[i];
+    cs_bm_packet packet = stall_packet[i];
+    if (packet == null) return;
+    if (debug_stall)
+      $display("model: input %0d's stalled packet %0d appended, shown by %s in cycle %0d (decided in %0d, bound %0d)",
+               i, packet.id, how, cycle, stall_from[i], stall_bound[i]);
+    current[i] = packet;
+    append(i, 1, cycle);
+    current[i] = open;
+    if (packet.appended > stall_bound[i]) packet.appended = stall_bound[i];
+    packet.appended_from = stall_from[i];
+    stall_packet[i] = null;
+  endfunction
+
+  // The counters as they would stand after the append of input i's stalled packet
+  function cs_bm_acct stall_trial(int unsigned i, cs_bm_acct from = null);
+    cs_bm_acct trial = from == null ? acct.copy() : from.copy();
+    for (int c = stall_packet[i].addrs.size(); c < stall_packet[i].cells; c++)
+      trial.release_cell(active, i, stall_packet[i].prio);
     trial.eval_dirty(active);
     return trial;
   endfunction
 
-  function bit stall_any_window(longint unsigned cycle);
-    for (int j = 0; j < cfg.num_input; j++) if (stall_in_window(j, cycle)) return 1;
-    return 0;
+  function cs_bm_acct stall_trial_all();
+    cs_bm_acct trial = acct.copy();
+    for (int j = 0; j < cfg.num_input; j++) if (stall_pending(j)) trial = stall_trial(j, trial);
+    return trial;
   endfunction
 
   // Could the block have given a sop of (i,p) and n cells this drop flag,
@@ -553,62 +548,51 @@ class cs_bm_model;
         && c.port < cfg.num_port && c.prio < cfg.num_prio;
   endfunction
 
-  // A taken cell can show a cut that the block made before it: on its own
-  // input by its drop flag, on another by a sop decision that only the
-  // released cells explain
+  // A sop decided while a stalled packet waits may count its release or
+  // not. The drop flag picks the release when only it explains the flag.
   function void stall_before_take(cs_bm_cell_rec_t c, bit seen_drop, longint unsigned cycle);
     int unsigned i = c.input_idx;
     int unsigned n = (c.length + CELL_BYTES - 1) / CELL_BYTES;
-    if (state[i] == IN_STORED) begin
-      cs_bm_acct trial;
-      if (!stall_applies(i)) return;
-      // Only the cut explains a discarded cell, or a stored sop
-      if (!c.sop) begin
-        if (seen_drop) stall_cut(i, cycle, "a discarded cell");
-        return;
-      end
-      if (!seen_drop) begin
-        stall_cut(i, cycle, "a stored sop");
-        return;
-      end
-      // A discarded sop fits both when the cut would have dropped it too
-      if (!stall_in_window(i, cycle)) return;
-      trial = stall_trial(i);
-      if (!sop_in_range(c) || !trial.admitted(trial.decide(active, i, c.prio, n))) stall_guessed++;
+    cs_bm_admission_t without;
+    // Objects made here would draw on the thread's random numbers, so the
+    // trials wait for a stalled packet to keep each seed's stimulus
+    if (!stall_any_pending()) return;
+    if (!c.sop || state[i] == IN_STORED || state[i] == IN_DROPPED || !sop_in_range(c)) return;
+    if (admit_fits(acct, i, c.prio, n, seen_drop)) begin
+      without = acct.decide(active, i, c.prio, n);
+      for (int j = 0; j < cfg.num_input; j++)
+        if (stall_pending(j) && stall_trial(j).decide(active, i, c.prio, n).kind != without.kind)
+          stall_guessed++;
       return;
     end
-    // Objects made here would draw on the thread's random numbers, so the
-    // trials wait for an input inside its window to keep each seed's stimulus
-    if (!c.sop || state[i] == IN_DROPPED || !sop_in_range(c)) return;
-    if (!stall_any_window(cycle) || admit_fits(acct, i, c.prio, n, seen_drop)) return;
     for (int j = 0; j < cfg.num_input; j++)
-      if (j != i && stall_in_window(j, cycle) && admit_fits(stall_trial(j), i, c.prio, n, seen_drop)) begin
-        stall_cut(j, cycle, $sformatf("the decision of a sop of input %0d", i));
+      if (stall_pending(j) && admit_fits(stall_trial(j), i, c.prio, n, seen_drop)) begin
+        stall_apply(j, cycle, $sformatf("the decision of a sop of input %0d", i));
         return;
       end
+    if (admit_fits(stall_trial_all(), i, c.prio, n, seen_drop))
+      for (int j = 0; j < cfg.num_input; j++)
+        stall_apply(j, cycle, $sformatf("the decision of a sop of input %0d", i));
   endfunction
 
-  // A packet start on an empty queue can be a stalled packet's stored cells
+  // A packet start on deq that the head of its queue does not explain can be
+  // a stalled packet that the block appended ahead of the model, also ahead
+  // of packets that the model appended since
   function void stall_deq(int unsigned q, logic [ADDR_W-1:0] addr, longint unsigned cycle);
+    cs_bm_packet packet;
+    if (queue[q].size() > 0 && queue[q][0].addrs[0] == addr) return;
     for (int j = 0; j < cfg.num_input; j++)
-      if (state[j] == IN_STORED && current[j] != null && 8 * current[j].port + current[j].prio == q
-          && current[j].addrs.size() > 0 && current[j].addrs[0] == addr) begin
-        stall_cut(j, cycle, "its deq");
-        return;
-      end
-  endfunction
-
-  // The cut is due on every input whose window has closed with no cell on its way
-  function void stall_cycle(longint unsigned cycle, logic [NUM_INPUT_MAX-1:0] busy);
-    for (int i = 0; i < cfg.num_input; i++) begin
-      longint unsigned deadline;
-      if (!stall_applies(i) || busy[i]) continue;
-      deadline = stall_deadline(i);
-      if (deadline == 0 || cycle <= deadline) continue;
-      $display("model: input %0d's open packet ends as stalled at the close of its window, cycle %0d (last enq_rsp in cycle %0d, XOFF on pfc_tx from cycle %0d)",
-               i, cycle, last_rsp[i], tx_xoff_first[i]);
-      stall_forced++;
-      stall_cut(i, cycle, "the close of its window");
+      if (stall_pending(j) && 8 * stall_packet[j].port + stall_packet[j].prio == q
+          && stall_packet[j].addrs[0] == addr)
+        stall_apply(j, cycle, "its deq");
+    for (int m = 1; m < queue[q].size(); m++) begin
+      if (queue[q][m].addrs[0] != addr) continue;
+      if (queue[q][m].appended_from == 0) return;
+      for (int k = 0; k < m; k++) if (queue[q][k].appended < queue[q][m].appended_from) return;
+      packet = queue[q][m];
+      queue[q].delete(m);
+      queue[q].push_front(packet);
+      return;
     end
   endfunction
 
@@ -677,7 +661,7 @@ class cs_bm_model;
         bm_error($sformatf("deq on port %0d without sop outside a packet (addr %0d)", port, d.addr));
         return 0;
       end
-      if (queue[q].size() == 0) stall_deq(q, d.addr, cycle);
+      stall_deq(q, d.addr, cycle);
       if (queue[q].size() == 0) begin
         bm_error($sformatf("deq of a packet from empty queue %0d (port %0d priority %0d, addr %0d)", q,
                            port, d.prio, d.addr));

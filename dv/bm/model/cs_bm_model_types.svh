@@ -38,6 +38,8 @@ class cs_bm_packet;
   logic [ADDR_W-1:0] addrs[$];
   bit bad;
   longint unsigned appended;
+  // First cycle in which a stalled packet can have joined its queue, or 0
+  longint unsigned appended_from;
 endclass
 
 // An entry of the error log as the model expects it

@@ -165,6 +165,7 @@ class cs_bm_env;
 
   function void sample();
     cs_bm_axi_txn write;
+    longint unsigned first[NUM_INPUT_MAX];
     if (in_reset) return;
     cycle++;
     t_ns = vif.t_ns;
@@ -195,9 +196,11 @@ class cs_bm_env;
     write = axi.taken_write;
     if (write != null) register_written(write.addr, write.data);
 
-    model.stall_cycle(cycle, cells_on_way());
+    // The oldest cell on its way of each input
+    for (int i = 0; i < NUM_INPUT_MAX; i++)
+      first[i] = presented[i].size() > 0 ? presented[i][0].cycle : '1;
+    model.stall_cycle(cycle, first);
     model.end_cycle(cycle);
-    model.stall_track(cycle);
     note_xoff();
     check_xoff_due();
     check_watchdog();
@@ -407,7 +410,6 @@ class cs_bm_env;
           xoff_due[i][p] = 0;
         end
       end
-      model.stall_pins(i, vector, cycle);
       if (vif.pfc_tx_ready[i]) begin
         if (debug)
           $display("%s cycle %0d: pfc_tx input %0d taken, XOFF 0x%02h, the model has 0x%02h", name,
@@ -437,25 +439,24 @@ class cs_bm_env;
     end
   endfunction
 
-  // A request that the model cannot place can follow a stall cut that the
-  // block made ahead of the model
+  // A request that the model cannot place can follow the append of a
+  // stalled packet that the block made ahead of the model
   function bit stall_explains(int unsigned i, logic [NUM_PRIO_MAX-1:0] vector);
+    if (!model.stall_any_pending()) return 0;
     for (int j = 0; j < cfg.num_input; j++) begin
-      if (!model.stall_in_window(j, cycle)) continue;
+      if (!model.stall_pending(j)) continue;
       if (model.stall_trial(j).xoff_vector(i) != vector) continue;
-      model.stall_cut(j, cycle, $sformatf("a pfc_tx of input %0d", i));
+      model.stall_apply(j, cycle, $sformatf("a pfc_tx of input %0d", i));
       model.acct.eval_dirty(model.active);
       note_xoff();
       return 1;
     end
-    return 0;
-  endfunction
-
-  // Inputs with a cell presented and not yet answered
-  function logic [NUM_INPUT_MAX-1:0] cells_on_way();
-    logic [NUM_INPUT_MAX-1:0] busy = '0;
-    for (int i = 0; i < cfg.num_input; i++) busy[i] = presented[i].size() > 0;
-    return busy;
+    if (model.stall_trial_all().xoff_vector(i) != vector) return 0;
+    for (int j = 0; j < cfg.num_input; j++)
+      model.stall_apply(j, cycle, $sformatf("a pfc_tx of input %0d", i));
+    model.acct.eval_dirty(model.active);
+    note_xoff();
+    return 1;
   endfunction
 
   function void check_xoff_due();

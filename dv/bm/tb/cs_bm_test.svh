@@ -38,8 +38,8 @@ class cs_bm_test;
              env.model.lossless_drops, env.refreshes, env.model.window_ambiguous,
              env.model.window_guessed);
     if (env.model.stall_cuts != 0)
-      $display("%s: %0d open packets ended as stalled, %0d of them at the close of the window, %0d discarded sops guessed",
-               env.name, env.model.stall_cuts, env.model.stall_forced, env.model.stall_guessed);
+      $display("%s: %0d open packets ended as stalled, %0d of them appended at the bound, %0d sop decisions guessed",
+               env.name, env.model.stall_cuts, env.model.stall_late, env.model.stall_guessed);
     if (peer != null)
       $display("%s: %0d cells taken, %0d sent, %0d PFC requests repeated as refresh", peer.name,
                peer.enq_count, peer.deq_count, peer.refreshes);
