@@ -111,26 +111,26 @@ The interface leaves five windows, and the model handles each as follows.
   boundary and no pause touched it for four cycles, or when its own queue
   was paused by a transfer two or more cycles before with ``t_ns`` still
   below the pause's end.
-* Stall of an open packet. The model cannot see the cycle in which the
-  block's XOFF changes, so it follows the XOFF of each PFC input with
-  lossless priorities as ``pfc_tx`` shows it (valid, ready or not). The cut
-  may come from ``STALL`` cycles after the ``enq_rsp`` of the input's last
-  cell, or after the start of the XOFF on ``pfc_tx`` less 8 cycles when that
-  is later, and must have come ``STALL`` + 8 cycles after the later of that
-  ``enq_rsp`` and the first ``pfc_tx`` with the XOFF. Inside that window the
-  model makes the cut when the pins first show it: a cell of the input
-  discarded inside the stored packet, or its sop stored, the packet's stored
-  cells on ``deq``, a ``pfc_tx`` that only the released cells explain, or a
-  sop of another input whose drop flag only they explain. At the close of
-  the window it makes the cut itself, unless a cell of the input is on its
-  way. A cut shown before the window opens, on a credit input, on an input
-  without lossless priorities, or while neither the pins nor the model show
-  an XOFF on the input is an error, and so is a missing cut, which leaves
-  the model with a bad packet to send and XON to expect. A sop of the input
-  discarded inside the window, which the cut could have dropped as well, is
-  taken as a sop inside the packet and counted as guessed. Every test that
-  has a stall prints the cuts, those made at the close of the window and
-  the guesses.
+* Stall of an open packet. The limit is exact at the pins, on every input,
+  PFC or credit, lossless or lossy. With E the cycle of the ``enq_rsp`` of
+  the input's last cell, the model ends the packet as stalled in cycle
+  E + ``STALL`` - 3 unless a cell of the input was presented in
+  E + ``STALL`` - 4 or earlier. It counts ``MALFORMED`` and logs
+  ``MAL_STALL`` in that cycle, and later cells of the input are discarded up
+  to the next sop without a count, with credit returns on a credit input.
+  The append of the stored cells as a bad packet and the release of the rest
+  of the reservation may land in any cycle up to the bound
+  E + ``STALL`` + 8 + ``num_input``, so the model holds them until the pins
+  show them: the stored sop on ``deq`` (also ahead of packets that the model
+  appended after the end), a ``pfc_tx`` that only the release explains, or a
+  sop whose drop flag only the release explains. Three cycles after the
+  bound, when every later sop must count the release, the model applies it
+  itself. A sop decided before that whose drop flag fits either way is
+  decided without the release, and is counted as guessed when the release
+  would have sent it to another pool. A block that misses the end shows up
+  as stored cells that the model expected discarded, or as a bad packet that
+  never leaves. Every test prints each end, and at its close the ends, those
+  applied at the bound and the guesses.
 
 Latency bounds are checked on every transfer where the interface gives one:
 ``enq_rsp`` no sooner than four cycles after the cell (exactly four in
@@ -280,11 +280,11 @@ size.
        then nothing of it, admitted to headroom (T_H_N at 2, every XOFF and
        XON level at the pool size, ``PAUSE_QUANTA`` 1,000, ``REFRESH_NS``
        3,000), and a partner that obeys PFC with a one-cell packet waiting.
-       The packet's stored cell comes out on ``deq`` as a one-cell bad
-       packet, at its address, between ``STALL`` cycles after the sop's
-       ``enq_rsp`` and 16 cycles after the close of the window; XON follows,
-       no more refreshes go out than fit before the close, and the partner's
-       next packet is delivered. ``HEADROOM_USE``, ``INPUT_SHARED`` and
+       The stall returns the two unstored cells and the stored sop leaves on
+       ``deq`` as a one-cell bad packet at its address, no earlier than
+       E + ``STALL`` - 3 and at most 16 cycles after the bound. XON follows
+       it, no more refreshes go out than fit before then, and the partner's
+       packet is delivered. ``HEADROOM_USE``, ``INPUT_SHARED`` and
        ``OCCUPANCY`` read 0, ``MALFORMED(0)`` 1 and the log holds one
        ``BERR_MALFORMED`` entry of kind ``MAL_STALL`` for input 0 and
        priority 0.
@@ -293,20 +293,46 @@ size.
      - The same with no headroom and T_H_N at 3, so the three cells are
        taken from the shared pool and the input's shared use holds the XOFF.
    * - ``stall_cell``
-     - layout
+     - layout, small
      - The open packet of ``stall_headroom`` continued by its second and
-       third cells, each taken 4 cycles before the earliest cycle at which
-       the stall could end it (``STALL`` - 7 cycles after the previous
-       ``enq_rsp``), while priority 0 stays in XOFF: both are stored, the
-       packet ends good at its eop, and nothing is counted or logged.
-   * - ``stall_xon``
-     - layout
-     - The open packet of ``stall_shared``, then T_H_N raised to 6 so that
-       XON goes out before ``STALL`` cycles: nothing is cut over twice
-       ``STALL`` and ``INPUT_SHARED(0)`` still reads 3. T_H_N back at 3
-       raises the XOFF again, and the packet comes out bad no earlier than
-       ``STALL`` - 8 cycles after that XOFF request, with the checks of
-       ``stall_headroom`` after it.
+       third cells, each presented in E + ``STALL`` - 4 of the cell before,
+       the last cycle that keeps the packet (checked by an ``enq_rsp`` four
+       cycles later): both are stored, the packet ends good at its eop, and
+       nothing is counted or logged.
+   * - ``stall_cell_late``
+     - layout, small
+     - The same with the second cell presented in E + ``STALL`` - 3 and the
+       eop behind it. Both are discarded without a count, and the checks of
+       ``stall_headroom`` follow.
+   * - ``stall_lossy``
+     - full, layout, small
+     - Input 0 has every priority lossy, and its open three-cell packet
+       fills the shared pool to T_H = 3, which puts the lossless priority 0
+       of input 1 in XOFF. No ``pfc_tx`` goes to input 0. The stall returns
+       the two unstored cells, input 1 gets its XON no earlier than
+       E + ``STALL`` - 3 and its waiting packet is delivered, and input 0's
+       stored sop leaves as a bad packet, with the register checks of
+       ``stall_headroom``.
+   * - ``stall_credit``
+     - layout, small
+     - A credit input's sender sends the sop of a three-cell packet, breaks
+       off, and sends the other two cells after the limit. Both are
+       discarded, the sop leaves as a bad packet, every credit comes back
+       (the sender holds ``CREDITS`` at rest) and ``CREDIT_VIOL`` reads 0.
+   * - ``stall_disabled``
+     - layout, small
+     - ``INPUT_ENABLE`` cleared just after the sop of an open packet was
+       answered, before the count runs out, and the sender stops. The
+       packet ends as stalled as on an enabled input and
+       ``DISABLED_DROPS(0)`` reads 0. Enabled again, the input takes a
+       packet as usual.
+   * - ``stall_inputs``
+     - layout, small
+     - Every input presents the sop of a three-cell lossy packet in the same
+       cycle and stops. The takes come one per cycle, and every stored sop
+       leaves on ``deq`` once, bad, between its own E + ``STALL`` - 3 and
+       ``num_input`` + 16 cycles after its bound. Every ``MALFORMED`` reads 1
+       and ``POOL_USE`` 0.
    * - ``err_index``
      - small
      - Priority or port at or above the count: ``MAL_INDEX``.
@@ -367,6 +393,14 @@ size.
      - full, layout, small
      - The same mixes with those two patterns as well: packets cut at their
        sop and one-cell packets that run long. Four seeds, one from X.
+   * - ``random_mix_stall``
+     - full, layout, small
+     - The mixes of ``random_mix`` with 6 % more packets left open. After
+       each open packet the sender waits ``STALL`` - 8 to ``STALL`` + 8
+       cycles from the presentation of its last cell, so the next sop falls
+       on either side of the limit. Five seeds. The other mixes predict no
+       stall end (their senders go on with the next sop at once), which
+       their runs confirm.
    * - ``smoke``
      - layout
      - Four packets on every input, from 64 to 9,216 bytes; also from X.
@@ -517,19 +551,26 @@ Line                               Reason
                                    in ``HEADROOM_PEAK``, because the block
                                    counts its unstored cells before it
                                    releases them
-``top stall_headroom 1 full``      the block ends an open packet only at the
-                                   input's next cell, so the packet keeps its
-                                   priority in XOFF and nothing comes out on
-                                   ``deq``; the model makes the cut at the
-                                   close of the window, and the test reports
-                                   the missing bad packet and ``MALFORMED(0)``
-                                   at 0
-``top stall_headroom 1 layout``    the same
-``top stall_headroom 1 small``     the same
-``top stall_shared 1 full``        the same, with the cells in the shared pool
-``top stall_shared 1 layout``      the same
-``top stall_shared 1 small``       the same
-``top stall_xon 1 layout``         the same, once the XOFF is raised again
+``top stall_headroom 1 full``,     the block has no stall limit and ends an
+``1 layout`` and ``1 small``       open packet only at the input's next cell,
+                                   so nothing leaves on ``deq`` and the test
+                                   reports the missing bad packet and
+                                   ``MALFORMED(0)`` at 0
+``top stall_shared 1 full``,       the same, with the cells in the shared pool
+``1 layout`` and ``1 small``
+``top stall_lossy 1 full``,        the same, and input 1 gets no XON
+``1 layout`` and ``1 small``
+``top stall_cell_late 1 layout``   the same, and the cells presented in
+and ``1 small``                    E + ``STALL`` - 3 are stored
+``top stall_credit 1 layout``      the same, and the cells sent after the
+and ``1 small``                    limit are stored
+``top stall_disabled 1 layout``    the same
+and ``1 small``
+``top stall_inputs 1 layout``      the same on every input
+and ``1 small``
+``top random_mix_stall``, all      the first stall end that the model
+five seeds                         predicts is missing, and the next sop of
+                                   that input is dropped
 ``top random_mix 3 layout x``      F5: a lower priority starts 4 cycles after
                                    a higher queue's pause has run out; the
                                    chapter bounds the start of a pause but not

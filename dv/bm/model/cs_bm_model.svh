@@ -481,6 +481,8 @@ class cs_bm_model;
   // Later cells find the input discarding up to the next sop; the error is
   // counted and logged now, and the append and release wait
   function void stall_decide(int unsigned i, longint unsigned cycle);
+    $display("model: input %0d's packet %0d ends as stalled in cycle %0d, its last enq_rsp in cycle %0d",
+             i, current[i].id, cycle, last_rsp[i]);
     stall_cuts++;
     count_malformed(i, MAL_STALL, current[i].prio, 1);
     stall_packet[i] = current[i];

@@ -10,6 +10,8 @@ class cs_bm_send;
   bit ignore_credits;
   // Cells that continue an open packet go out while their priority is paused
   bit ignore_pause;
+  // Cycles the sender waits after the packet's last cell before the next one
+  int unsigned gap_after;
   longint unsigned id;
   longint unsigned at;
 
@@ -23,6 +25,7 @@ class cs_bm_send;
     eop_last = 1;
     ignore_credits = 0;
     ignore_pause = 0;
+    gap_after = 0;
     at = 0;
   endfunction
 endclass
@@ -86,6 +89,9 @@ class cs_bm_source;
   int unsigned last_prio;
   longint unsigned cells_presented;
   longint unsigned last_cycle;
+  // The gap after an open packet runs from the presentation of its last cell
+  int unsigned gap_due;
+  longint unsigned resume_at;
 
   function new(int unsigned index, virtual cs_bm_dut_if vif, int unsigned depth,
                int unsigned num_prio);
@@ -128,6 +134,8 @@ class cs_bm_source;
     last_prio = 0;
     cells_presented = 0;
     last_cycle = 0;
+    gap_due = 0;
+    resume_at = 0;
   endfunction
 
   // The input was disabled or soft reset: wait for new sets
@@ -239,7 +247,9 @@ class cs_bm_source;
 
     // Launch
     if (rate_x4 > 0 && budget_x4 < 4 * 2 * (CELL_BYTES + 20)) budget_x4 += rate_x4;
-    if (!hold && current == null && on_wire.size() <= out_delay + 1) pick(t_ns, cycle);
+    if (!hold && current == null && on_wire.size() <= out_delay + 1 && gap_due == 0
+        && cycle >= resume_at)
+      pick(t_ns, cycle);
     if (current != null && on_wire.size() <= out_delay + 1) begin
       int unsigned cost = 4 * (cell_bytes(current, cell_index) + (cell_index == 0 ? 20 : 0));
       if (rate_x4 == 0 || budget_x4 >= cost) begin
@@ -258,7 +268,10 @@ class cs_bm_source;
         on_wire_at.push_back(cycle + out_delay);
         if (credit_mode && !current.ignore_credits) credits[current.prio % NUM_PRIO_MAX]--;
         cell_index++;
-        if (cell_index == current.cells) current = null;
+        if (cell_index == current.cells) begin
+          gap_due = current.gap_after;
+          current = null;
+        end
       end
     end
 
@@ -269,6 +282,10 @@ class cs_bm_source;
       driving = on_wire.pop_front();
       void'(on_wire_at.pop_front());
       driving.cycle = cycle;
+      if (on_wire.size() == 0 && gap_due != 0) begin
+        resume_at = cycle + gap_due;
+        gap_due = 0;
+      end
       channel_credits--;
       cells_presented++;
       last_cycle = cycle;

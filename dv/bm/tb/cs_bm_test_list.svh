@@ -43,6 +43,7 @@ function automatic cs_bm_test cs_bm_test_create(string name);
     "soft_reset_traffic": `CS_BM_TEST_NEW(soft_reset_traffic)
     "config_edges": `CS_BM_TEST_NEW(config_edges)
     "random_mix": `CS_BM_TEST_NEW(random_mix)
+    "random_mix_stall": `CS_BM_TEST_NEW(random_mix_stall)
     "random_mix_sop_faults": `CS_BM_TEST_NEW(random_mix_sop_faults)
     "err_sbe": `CS_BM_TEST_NEW(err_sbe)
     "review_b8": `CS_BM_TEST_NEW(review_b8)

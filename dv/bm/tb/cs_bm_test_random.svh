@@ -5,6 +5,8 @@ class cs_bm_test_random_mix extends cs_bm_test_traffic;
   int unsigned packets_per_input = 200;
   // Also cut and overlong packets that show at their sop cell
   bit sop_faults = 0;
+  // Senders that leave a packet open for about STALL cycles
+  bit stall_breaks = 0;
 
   virtual function string name();
     return "random_mix";
@@ -77,6 +79,12 @@ class cs_bm_test_random_mix extends cs_bm_test_traffic;
       item.sop_first = 0;
       item.cells = 1;
     end
+    if (stall_breaks && kind >= 8 && kind < 14 && item.cells > 1) begin
+      item.cells = $urandom_range(item.cells - 1, 1);
+      item.eop_last = 0;
+    end
+    // The gap spans the limit, so both sides of it come up
+    if (stall_breaks && !item.eop_last) item.gap_after = cfg.stall_cycles + $urandom_range(16) - 8;
   endfunction
 
   virtual task body();
@@ -126,6 +134,21 @@ class cs_bm_test_random_mix_sop_faults extends cs_bm_test_random_mix;
 
   virtual function string name();
     return "random_mix_sop_faults";
+  endfunction
+
+endclass
+
+// The mixes with 6 % more packets left open, after each of which the sender
+// waits STALL - 8 to STALL + 8 cycles from the presentation of its last cell.
+// Packets cut at their sop are left out, so that F6 does not hide the stall.
+class cs_bm_test_random_mix_stall extends cs_bm_test_random_mix;
+
+  function new();
+    stall_breaks = 1;
+  endfunction
+
+  virtual function string name();
+    return "random_mix_stall";
   endfunction
 
 endclass
