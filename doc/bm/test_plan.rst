@@ -551,7 +551,7 @@ Line                               Reason
                                    in ``HEADROOM_PEAK``, because the block
                                    counts its unstored cells before it
                                    releases them
-``top stall_headroom 1 full``,     the block has no stall limit and ends an
+``top stall_headroom 1 full``,     F7: the block has no stall limit and ends an
 ``1 layout`` and ``1 small``       open packet only at the input's next cell,
                                    so nothing leaves on ``deq`` and the test
                                    reports the missing bad packet and
@@ -571,11 +571,11 @@ and ``1 small``
 ``top random_mix_stall``, all      the first stall end that the model
 five seeds                         predicts is missing, and the next sop of
                                    that input is dropped
-``top random_mix 3 layout x``      F5: a lower priority starts 4 cycles after
-                                   a higher queue's pause has run out; the
-                                   chapter bounds the start of a pause but not
-                                   its end
 =================================  =============================================
+
+The stall lines are F7 in the findings. ``top random_mix 3 layout x``, which
+showed F5, passes on the present RTL and bench. F5 stays open because the
+chapter still bounds the start of a pause but not its end.
 
 Not run
 -------
