@@ -27,6 +27,18 @@ class cs_bm_model;
   // Discarding up to the next sop after a soft reset, which returns no credit
   bit reset_skip[NUM_INPUT_MAX];
 
+  // Stall of an open packet. The limit is exact at the pins, so the model
+  // decides the end in the cycle the count reaches STALL. The append and the
+  // release land anywhere up to the bound, so they wait in stall_packet until
+  // the pins show them or the bound has passed.
+  longint unsigned last_rsp[NUM_INPUT_MAX];
+  cs_bm_packet stall_packet[NUM_INPUT_MAX];
+  longint unsigned stall_from[NUM_INPUT_MAX];
+  longint unsigned stall_bound[NUM_INPUT_MAX];
+  longint unsigned stall_cuts;
+  longint unsigned stall_late;
+  longint unsigned stall_guessed;
+  bit debug_stall;
 
   // Queues
   cs_bm_packet queue[NUM_QUEUE_MAX][$];
@@ -107,6 +119,10 @@ class cs_bm_model;
     window_choice = 0;
     window_ambiguous = 0;
     window_guessed = 0;
+    stall_cuts = 0;
+    stall_late = 0;
+    stall_guessed = 0;
+    debug_stall = $test$plusargs("DEBUG");
     clear_state(IN_BETWEEN);
   endfunction
 
@@ -128,6 +144,10 @@ class cs_bm_model;
       malformed[i] = 0;
       disabled_drops[i] = 0;
       acct.changed[i] = 1;
+      last_rsp[i] = 0;
+      stall_packet[i] = null;
+      stall_from[i] = 0;
+      stall_bound[i] = 0;
     end
     for (int q = 0; q < NUM_QUEUE_MAX; q++) begin
       queue[q].delete();
@@ -323,6 +343,9 @@ class cs_bm_model;
     int unsigned n;
     cs_bm_packet packet;
 
+    stall_before_take(c, seen_drop, cycle);
+    last_rsp[i] = cycle;
+
     // Cells of a packet in progress
     if (state[i] == IN_STORED) begin
       packet = current[i];
@@ -430,7 +453,153 @@ class cs_bm_model;
 
   // Apply every release at once, for checks at rest
   function void settle();
+    for (int i = 0; i < cfg.num_input; i++) stall_apply(i, 64'hFFFF_FFFF_FFFF_FFF0, "a check at rest");
     end_cycle(64'hFFFF_FFFF_FFFF_FFF0);
+  endfunction
+
+
+  // -------------------------------------------------------------------------
+  // Open packets that end as stalled
+  // -------------------------------------------------------------------------
+
+  function longint unsigned stall_decided_at(int unsigned i);
+    return last_rsp[i] + cfg.stall_cycles - 3;
+  endfunction
+
+  // The count reaches STALL unless a cell of the input was presented by
+  // E + STALL - 4, E being the last enq_rsp. first_presented is the cycle of
+  // the oldest cell on its way per input, or all ones.
+  function void stall_cycle(longint unsigned cycle, longint unsigned first_presented[NUM_INPUT_MAX]);
+    for (int i = 0; i < cfg.num_input; i++)
+      if (stall_packet[i] != null && cycle >= stall_bound[i] + 3) begin
+        stall_late++;
+        stall_apply(i, cycle, "the bound");
+      end
+    for (int i = 0; i < cfg.num_input; i++) begin
+      if (state[i] != IN_STORED || current[i] == null) continue;
+      if (cycle < stall_decided_at(i) || first_presented[i] < stall_decided_at(i)) continue;
+      stall_decide(i, cycle);
+    end
+  endfunction
+
+  // Later cells find the input discarding up to the next sop; the error is
+  // counted and logged now, and the append and release wait
+  function void stall_decide(int unsigned i, longint unsigned cycle);
+    $display("model: input %0d's packet %0d ends as stalled in cycle %0d, its last enq_rsp in cycle %0d",
+             i, current[i].id, cycle, last_rsp[i]);
+    stall_cuts++;
+    count_malformed(i, MAL_STALL, current[i].prio, 1);
+    stall_packet[i] = current[i];
+    stall_from[i] = cycle;
+    stall_bound[i] = last_rsp[i] + cfg.stall_cycles + 8 + cfg.num_input;
+    current[i] = null;
+    state[i] = IN_SKIP;
+  endfunction
+
+  function bit stall_pending(int unsigned i);
+    return stall_packet[i] != null;
+  endfunction
+
+  function bit stall_any_pending();
+    for (int j = 0; j < cfg.num_input; j++) if (stall_pending(j)) return 1;
+    return 0;
+  endfunction
+
+  // The stored cells of a stalled packet join their queue as a bad packet,
+  // and the rest of its reservation goes back
+  function void stall_apply(int unsigned i, longint unsigned cycle, string how);
+    cs_bm_packet open = current[i];
+    cs_bm_packet packet = stall_packet[i];
+    if (packet == null) return;
+    if (debug_stall)
+      $display("model: input %0d's stalled packet %0d appended, shown by %s in cycle %0d (decided in %0d, bound %0d)",
+               i, packet.id, how, cycle, stall_from[i], stall_bound[i]);
+    current[i] = packet;
+    append(i, 1, cycle);
+    current[i] = open;
+    if (packet.appended > stall_bound[i]) packet.appended = stall_bound[i];
+    packet.appended_from = stall_from[i];
+    stall_packet[i] = null;
+  endfunction
+
+  // The counters as they would stand after the append of input i's stalled packet
+  function cs_bm_acct stall_trial(int unsigned i, cs_bm_acct from = null);
+    cs_bm_acct trial = from == null ? acct.copy() : from.copy();
+    for (int c = stall_packet[i].addrs.size(); c < stall_packet[i].cells; c++)
+      trial.release_cell(active, i, stall_packet[i].prio);
+    trial.eval_dirty(active);
+    return trial;
+  endfunction
+
+  function cs_bm_acct stall_trial_all();
+    cs_bm_acct trial = acct.copy();
+    for (int j = 0; j < cfg.num_input; j++) if (stall_pending(j)) trial = stall_trial(j, trial);
+    return trial;
+  endfunction
+
+  // Could the block have given a sop of (i,p) and n cells this drop flag,
+  // with the counters a, under any choice of the admission window?
+  function bit admit_fits(cs_bm_acct a, int unsigned i, int unsigned p, int unsigned n,
+                          bit seen_drop);
+    for (int m = 0; m <= pending.size(); m++) begin
+      cs_bm_acct b = a.copy();
+      for (int r = 0; r < m; r++) b.release_cell(active, pending[r].input_idx, pending[r].prio);
+      if (b.admitted(b.decide(active, i, p, n)) == !seen_drop) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit sop_in_range(cs_bm_cell_rec_t c);
+    return enable[c.input_idx] && c.length >= MIN_LEN && c.length <= cfg.max_len
+        && c.port < cfg.num_port && c.prio < cfg.num_prio;
+  endfunction
+
+  // A sop decided while a stalled packet waits may count its release or
+  // not. The drop flag picks the release when only it explains the flag.
+  function void stall_before_take(cs_bm_cell_rec_t c, bit seen_drop, longint unsigned cycle);
+    int unsigned i = c.input_idx;
+    int unsigned n = (c.length + CELL_BYTES - 1) / CELL_BYTES;
+    cs_bm_admission_t without;
+    // Objects made here would draw on the thread's random numbers, so the
+    // trials wait for a stalled packet to keep each seed's stimulus
+    if (!stall_any_pending()) return;
+    if (!c.sop || state[i] == IN_STORED || state[i] == IN_DROPPED || !sop_in_range(c)) return;
+    if (admit_fits(acct, i, c.prio, n, seen_drop)) begin
+      without = acct.decide(active, i, c.prio, n);
+      for (int j = 0; j < cfg.num_input; j++)
+        if (stall_pending(j) && stall_trial(j).decide(active, i, c.prio, n).kind != without.kind)
+          stall_guessed++;
+      return;
+    end
+    for (int j = 0; j < cfg.num_input; j++)
+      if (stall_pending(j) && admit_fits(stall_trial(j), i, c.prio, n, seen_drop)) begin
+        stall_apply(j, cycle, $sformatf("the decision of a sop of input %0d", i));
+        return;
+      end
+    if (admit_fits(stall_trial_all(), i, c.prio, n, seen_drop))
+      for (int j = 0; j < cfg.num_input; j++)
+        stall_apply(j, cycle, $sformatf("the decision of a sop of input %0d", i));
+  endfunction
+
+  // A packet start on deq that the head of its queue does not explain can be
+  // a stalled packet that the block appended ahead of the model, also ahead
+  // of packets that the model appended since
+  function void stall_deq(int unsigned q, logic [ADDR_W-1:0] addr, longint unsigned cycle);
+    cs_bm_packet packet;
+    if (queue[q].size() > 0 && queue[q][0].addrs[0] == addr) return;
+    for (int j = 0; j < cfg.num_input; j++)
+      if (stall_pending(j) && 8 * stall_packet[j].port + stall_packet[j].prio == q
+          && stall_packet[j].addrs[0] == addr)
+        stall_apply(j, cycle, "its deq");
+    for (int m = 1; m < queue[q].size(); m++) begin
+      if (queue[q][m].addrs[0] != addr) continue;
+      if (queue[q][m].appended_from == 0) return;
+      for (int k = 0; k < m; k++) if (queue[q][k].appended < queue[q][m].appended_from) return;
+      packet = queue[q][m];
+      queue[q].delete(m);
+      queue[q].push_front(packet);
+      return;
+    end
   endfunction
 
   // -------------------------------------------------------------------------
@@ -498,6 +667,7 @@ class cs_bm_model;
         bm_error($sformatf("deq on port %0d without sop outside a packet (addr %0d)", port, d.addr));
         return 0;
       end
+      stall_deq(q, d.addr, cycle);
       if (queue[q].size() == 0) begin
         bm_error($sformatf("deq of a packet from empty queue %0d (port %0d priority %0d, addr %0d)", q,
                            port, d.prio, d.addr));

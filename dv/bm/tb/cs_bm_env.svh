@@ -165,6 +165,7 @@ class cs_bm_env;
 
   function void sample();
     cs_bm_axi_txn write;
+    longint unsigned first[NUM_INPUT_MAX];
     if (in_reset) return;
     cycle++;
     t_ns = vif.t_ns;
@@ -195,6 +196,10 @@ class cs_bm_env;
     write = axi.taken_write;
     if (write != null) register_written(write.addr, write.data);
 
+    // The oldest cell on its way of each input
+    for (int i = 0; i < NUM_INPUT_MAX; i++)
+      first[i] = presented[i].size() > 0 ? presented[i][0].cycle : '1;
+    model.stall_cycle(cycle, first);
     model.end_cycle(cycle);
     note_xoff();
     check_xoff_due();
@@ -409,7 +414,7 @@ class cs_bm_env;
         if (debug)
           $display("%s cycle %0d: pfc_tx input %0d taken, XOFF 0x%02h, the model has 0x%02h", name,
                    cycle, i, vector, xoff_history[i][$].vector);
-        if (!xoff_seen(i, vector, 24))
+        if (!xoff_seen(i, vector, 24) && !stall_explains(i, vector))
           bm_error($sformatf("%s: pfc_tx of input %0d taken with XOFF 0x%02h, the model had 0x%02h",
                              name, i, vector, xoff_history[i][$].vector));
         if (pfc_taken_count[i] > 0 && vector != 0 && vector == pfc_taken_vector[i]) refreshes++;
@@ -432,6 +437,26 @@ class cs_bm_env;
       bm_error($sformatf("%s: input %0d held XOFF 0x%02h since a request at %0d ns, no refresh by %0d ns",
                          name, i, xoff_history[i][$].vector, pfc_taken_t_ns[i], t_ns));
     end
+  endfunction
+
+  // A request that the model cannot place can follow the append of a
+  // stalled packet that the block made ahead of the model
+  function bit stall_explains(int unsigned i, logic [NUM_PRIO_MAX-1:0] vector);
+    if (!model.stall_any_pending()) return 0;
+    for (int j = 0; j < cfg.num_input; j++) begin
+      if (!model.stall_pending(j)) continue;
+      if (model.stall_trial(j).xoff_vector(i) != vector) continue;
+      model.stall_apply(j, cycle, $sformatf("a pfc_tx of input %0d", i));
+      model.acct.eval_dirty(model.active);
+      note_xoff();
+      return 1;
+    end
+    if (model.stall_trial_all().xoff_vector(i) != vector) return 0;
+    for (int j = 0; j < cfg.num_input; j++)
+      model.stall_apply(j, cycle, $sformatf("a pfc_tx of input %0d", i));
+    model.acct.eval_dirty(model.active);
+    note_xoff();
+    return 1;
   endfunction
 
   function void check_xoff_due();
@@ -516,10 +541,16 @@ class cs_bm_env;
           BCMD_CONFIG_APPLY: begin
             command_bits = model.config_apply();
             command_status = cs_bm_model::status_of(command_bits);
-            if (command_bits == 0)
+            if (command_bits == 0) begin
               for (int i = 0; i < cfg.num_input; i++)
                 for (int p = 0; p < cfg.num_prio; p++)
                   source[i].credit_limit[p] = model.active.credits[8*i+p];
+              // The switch comes up to 256 cycles later, and an XOFF that
+              // new levels raise has no latency bound
+              note_xoff();
+              for (int i = 0; i < NUM_INPUT_MAX; i++)
+                for (int p = 0; p < NUM_PRIO_MAX; p++) xoff_due[i][p] = 0;
+            end
           end
           BCMD_SOFT_RESET: begin
             command_status = BST_OK;
