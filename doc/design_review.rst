@@ -346,7 +346,10 @@ The plan of the buffer manager was reviewed in the same way before its RTL
 was written, by a reviewer who saw only the requirements, the flow-control
 tutorial and the plan. Rows B1 to B8 were fixed in the plan. Row B9 was
 found by the top-level testbench, written from the interface chapter, and
-fixed in the specification and the design.
+fixed in the specification and the design. Rows B10 and B11 were found at
+the top level once the block ran (B11 first as the testbench's finding F6),
+and rows B12 to B15 by a review of their fixes, given only the requirements,
+the plan and the block's chapters.
 
 .. list-table::
    :header-rows: 1
@@ -438,3 +441,67 @@ fixed in the specification and the design.
      - High
      - Headroom use above zero is an XOFF term, the mirror of the XON term.
      - ``headroom_without_xoff``.
+   * - B10
+     - A PFC input with lossless priority 0 and 4 cells of headroom takes
+       the sop of a three-cell packet, and its partner, which obeys PFC,
+       sends nothing more of it. The packet's headroom raises XOFF, the
+       refresh keeps the partner paused, and only the input's next sop
+       would end the packet. 60,000 cycles later the priority is still in
+       XOFF and the sop's address was never freed.
+     - High
+     - A stored packet whose input has had no cell for ``STALL`` cycles
+       ends as stalled (``MAL_STALL``), appended as bad with its unstored
+       cells released, and the sender's pace is stated.
+     - ``stall_headroom``, ``stall_shared``, ``random_mix_stall``.
+   * - B11
+     - A lossy 20-cell packet whose sop also carries eop is admitted for
+       all of its cells and released one cycle later. For that cycle the
+       input's shared use reaches ``T_H_N``, so an XOFF and an XON go out
+       for its lossless priority and ``XOFF_COUNT`` counts one.
+     - Medium
+     - The admission and the release of such a packet reach the counters
+       in one update.
+     - ``err_cut_xoff``.
+   * - B12
+     - The first fix of B10 counted only cycles in which a lossless priority
+       of the packet's own input was in XOFF. An open packet on a PFC input
+       whose priorities are all lossy can hold the pool at ``T_H``, which
+       keeps a lossless priority of every other input in XOFF, and it was
+       never ended. An input disabled inside a stored packet whose sender
+       stops stayed open too, and ``CONFIG_APPLY`` of that input returned
+       ``BST_BUSY`` until a soft reset.
+     - High
+     - The limit applies to every input whatever its XOFF state, counted in
+       the cycles in which the input's cell queue is empty.
+     - ``stall_lossy``, ``stall_credit``, ``stall_disabled``.
+   * - B13
+     - Keyed to XOFF and to takes, the first fix also ended packets of a
+       sender slower than one cell in 1,024 cycles, which the chapter did
+       not forbid, and a cell delivered in time but held back by the round
+       robin.
+     - Medium
+     - The sender's pace (one cell within ``STALL`` cycles of the one
+       before) is part of the interface, and the boundary is stated at the
+       pins from the last cell's ``enq_rsp``.
+     - ``stall_cell``, ``stall_cell_late``.
+   * - B14
+     - The first fix of B11 released the unstored cells headroom first. With
+       19 headroom cells of the same input and priority held on a paused
+       port and the pool at 180 of a ``T_H`` of 200, a 20-cell packet cut at
+       its sop and admitted to the shared pool left the pool at 200, and
+       every input went to XOFF.
+     - Medium
+     - A packet cut at its sop counts only its stored cell, in the pool the
+       decision chose for it. A free in the admission window may come before
+       or after that update, and both end states are allowed.
+     - ``err_cut_xoff`` (the held headroom, held shared and reserved cases).
+   * - B15
+     - Several inputs that stop in the same cycle reach the limit together,
+       while the ingress ends one packet per cycle, and the chapter gave no
+       order, no bound for the last of them and no outcome when a soft
+       reset meets a stall end.
+     - Low
+     - Stall ends are served one per cycle in any order, each in place of a
+       take, within ``STALL`` + 8 + ``num_input`` cycles of the last cell's
+       ``enq_rsp``, and a soft reset drops a stall end not yet applied.
+     - ``stall_inputs``.
