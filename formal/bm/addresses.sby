@@ -16,7 +16,7 @@ freelist: depth 2
 smtbmc bitwuzla
 
 [script]
-top: read_slang --ignore-assertions --top fv_bm_top_dut cs_bm_pkg.sv cs_secded_enc.sv cs_credit_fifo.sv cs_ram_1r1w.sv cs_bm_freelist.sv cs_bm_account_pkg.sv cs_bm_account_decide.sv cs_bm_account_xoff.sv cs_bm_account.sv cs_bm_ingress_pkg.sv cs_bm_ingress_arb.sv cs_bm_ingress.sv cs_bm_queue.sv cs_bm_pause.sv cs_bm_egress.sv cs_bm_linkfc.sv cs_bm_csr_counter.sv cs_bm_csr_axi.sv cs_bm_csr_cmd.sv cs_bm_csr_config.sv cs_bm_csr_stats.sv cs_bm_csr_log.sv cs_bm_csr.sv cs_bm_top.sv cs_bm_top_formal.sv fv_secded_dec.sv fv_bm_top_dut.sv
+top: read_slang --ignore-assertions --top fv_bm_top_dut cs_bm_pkg.sv cs_secded_enc.sv cs_credit_fifo.sv cs_ram_1r1w.sv cs_bm_freelist.sv cs_bm_account_pkg.sv cs_bm_account_decide.sv cs_bm_account_xoff.sv cs_bm_account.sv cs_bm_ingress_pkg.sv cs_bm_ingress_arb.sv cs_bm_ingress_stall.sv cs_bm_ingress.sv cs_bm_queue.sv cs_bm_pause.sv cs_bm_egress.sv cs_bm_linkfc.sv cs_bm_csr_counter.sv cs_bm_csr_axi.sv cs_bm_csr_cmd.sv cs_bm_csr_config.sv cs_bm_csr_stats.sv cs_bm_csr_log.sv cs_bm_csr.sv cs_bm_top.sv cs_bm_top_formal.sv fv_secded_dec.sv fv_bm_top_dut.sv
 top: cutpoint fv_bm_top_dut/w:u_bm.u_top.conf fv_bm_top_dut/w:u_bm.u_top.input_enable
 top: cutpoint fv_bm_top_dut/w:u_bm.u_top.soft_reset fv_bm_top_dut/w:u_bm.u_top.init_done
 # Pauses only choose which queue starts, so any pause state will do.
@@ -44,6 +44,7 @@ freelist: opt -fast
 ../../rtl/bm/cs_bm_account.sv
 ../../rtl/bm/cs_bm_ingress_pkg.sv
 ../../rtl/bm/cs_bm_ingress_arb.sv
+../../rtl/bm/cs_bm_ingress_stall.sv
 ../../rtl/bm/cs_bm_ingress.sv
 ../../rtl/bm/cs_bm_queue.sv
 ../../rtl/bm/cs_bm_pause.sv

@@ -11,6 +11,7 @@ rtl/bm/cs_bm_account_xoff.sv
 rtl/bm/cs_bm_account.sv
 rtl/bm/cs_bm_ingress_pkg.sv
 rtl/bm/cs_bm_ingress_arb.sv
+rtl/bm/cs_bm_ingress_stall.sv
 rtl/bm/cs_bm_ingress.sv
 rtl/bm/cs_bm_queue.sv
 rtl/bm/cs_bm_pause.sv

@@ -5,7 +5,9 @@
 // the append and the events are registered. Stage 1 does not wait for the
 // decision on a packet's sop: it prepares the outcome of a cell for a stored
 // and for a dropped packet, and stage 2 picks one. The queues and the arbiter
-// of stage 0 are in cs_bm_ingress_arb.
+// of stage 0 are in cs_bm_ingress_arb. A packet that its sender leaves open
+// in XOFF is ended by a stall operation, which takes a slot of stage 0 and
+// runs down stages 1 and 2 without a cell (cs_bm_ingress_stall).
 module cs_bm_ingress
   import cs_bm_pkg::*;
   import cs_bm_ingress_pkg::*;
@@ -55,7 +57,10 @@ module cs_bm_ingress
     output logic              credit_ret_valid_o,
     output cs_bm_credit_ret_t credit_ret_o,
     output logic              err_valid_o,
-    output cs_bm_err_t        err_o
+    output cs_bm_err_t        err_o,
+
+    // The accounting's XOFF state, for the stall counters
+    input logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0] xoff_i
 );
 
   localparam int unsigned NUM_INPUT = CFG.num_input;
@@ -103,6 +108,13 @@ module cs_bm_ingress
   logic                           loaded_q;
   cell_fields_t                   head_fields;
   logic         [    CELLS_W-1:0] head_cells;
+  logic                           stall_hold;
+  logic                           stall_fire;
+  logic         [    INPUT_W-1:0] stall_input;
+  cell_fields_t                   stall_fields;
+  logic                           stage1_stall_q;
+  logic         [  NUM_INPUT-1:0] open_packet;
+  logic                           stall_block;
 
   cs_bm_ingress_arb #(
       .CFG   (CFG),
@@ -113,6 +125,7 @@ module cs_bm_ingress
       .soft_reset_i (soft_reset_i),
       .init_done_i  (init_done_i),
       .loaded_i     (loaded_q),
+      .hold_i       (stall_hold),
       .cell_valid_i (cell_valid_i),
       .cell_i       (cell_i),
       .cell_credit_o(cell_credit_o),
@@ -148,6 +161,9 @@ module cs_bm_ingress
       stage1_input_q <= winner;
       stage1_cell_q  <= head_fields;
       stage1_cells_q <= head_cells;
+    end else if (stall_fire) begin
+      stage1_input_q <= stall_input;
+      stage1_cell_q  <= stall_fields;
     end
   end
 
@@ -222,6 +238,12 @@ module cs_bm_ingress
         dropped_next = stored_next;
       end
     endcase
+
+    if (stage1_stall_q) begin
+      stalled_stored(packet_cells1, seen1, stored_outcome, stored_next);
+      dropped_outcome = stored_outcome;
+      dropped_next = stored_next;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -237,11 +259,12 @@ module cs_bm_ingress
   logic                       admitted;
   logic                       stored2;
   logic                       follow_q;
+  logic                       stage2_stall_q;
 
   assign in2 = input_index(stage2_q.input_idx);
   assign outcome2 = (stage2_q.depends && !stored_q[in2]) ? stage2_q.dropped_outcome :
       stage2_q.stored_outcome;
-  assign live2 = stage2_valid_q && !stage2_q.flush && !soft_reset_i;
+  assign live2 = (stage2_valid_q || stage2_stall_q) && !stage2_q.flush && !soft_reset_i;
   assign admit_op = live2 && (outcome2.action == ACT_ADMIT);
   assign admitted = admit_op && decision_i.admit;
   assign stored2 = live2 && ((outcome2.action == ACT_STORE) || admitted);
@@ -264,7 +287,7 @@ module cs_bm_ingress
   logic [INPUT_W-1:0] target_input_q;
   logic [ PRIO_W-1:0] target_prio_q;
 
-  assign same_as_stage1 = stage1_valid_q && (in1 == winner_idx);
+  assign same_as_stage1 = (stage1_valid_q || stage1_stall_q) && (in1 == winner_idx);
 
   // Input state as it stands, and as stage 1 writes it in this cycle
   assign winner_inside_now = (phase_q[winner_idx] == PH_PACKET)
@@ -304,6 +327,9 @@ module cs_bm_ingress
     if (take) begin
       target_input_q <= winner;
       target_prio_q  <= target_prio_next;
+    end else if (stall_fire) begin
+      target_input_q <= stall_input;
+      target_prio_q  <= stall_fields.prio;
     end else begin
       target_input_q <= stage1_input_q;
       target_prio_q  <= cell1.prio;
@@ -323,7 +349,8 @@ module cs_bm_ingress
       && outcome2.release_rest));
   // The release of a cut sop follows it in the empty slot after it, and its
   // cells go out with the target, a cycle ahead of the operation.
-  assign release_cells_o = stage1_valid_q ? stored_outcome.release_cells : outcome2.release_cells;
+  assign release_cells_o = (stage1_valid_q || stage1_stall_q) ? stored_outcome.release_cells :
+      outcome2.release_cells;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,6 +359,14 @@ module cs_bm_ingress
     end else begin
       stage2_valid_q <= stage1_valid_q;
       follow_q <= admitted && outcome2.release_rest;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage2_stall_q <= 1'b0;
+    end else begin
+      stage2_stall_q <= stage1_stall_q;
     end
   end
 
@@ -379,8 +414,13 @@ module cs_bm_ingress
     logic stage1_here;
     logic stage2_here;
 
-    assign stage1_here = stage1_valid_q && (in1 == INPUT_IDX_W'(i));
+    assign stage1_here = (stage1_valid_q || stage1_stall_q) && (in1 == INPUT_IDX_W'(i));
     assign stage2_here = (in2 == INPUT_IDX_W'(i));
+
+    // Inside a stored packet, with no operation of the input in stages 1 and 2
+    assign open_packet[i] = (phase_q[i] == PH_PACKET) && stored_q[i]
+        && (seen_q[i] < packet_cells_q[i]) && !stage1_here
+        && !((stage2_valid_q || stage2_stall_q) && stage2_here);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -418,6 +458,48 @@ module cs_bm_ingress
       if ((stored2 && stage2_here) || (load_take && (load_count_q == LOAD_W'(i)))) begin
         ahead_q[i] <= free_addr_i;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stall operations
+  // ---------------------------------------------------------------------------
+
+  logic [INPUT_IDX_W-1:0] stall_idx;
+
+  // The release of a sop cut at once owns the stage-2 slot behind it.
+  assign stall_block = stage1_valid_q && stage1_cell_q.sop && stage1_cell_q.eop
+      && (stage1_cells_q > CELLS_W'(1));
+
+  cs_bm_ingress_stall #(
+      .CFG(CFG)
+  ) u_stall (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .soft_reset_i(soft_reset_i),
+      .take_i      (take),
+      .winner_i    (winner),
+      .open_i      (open_packet),
+      .xoff_i      (xoff_i),
+      .block_i     (stall_block),
+      .hold_o      (stall_hold),
+      .fire_o      (stall_fire),
+      .fire_input_o(stall_input)
+  );
+
+  // A stall operation carries its packet's fields in place of a cell.
+  assign stall_idx = input_index(stall_input);
+  assign stall_fields.sop = 1'b0;
+  assign stall_fields.eop = 1'b0;
+  assign stall_fields.prio = packet_prio_q[stall_idx];
+  assign stall_fields.port = packet_port_q[stall_idx];
+  assign stall_fields.length = packet_length_q[stall_idx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage1_stall_q <= 1'b0;
+    end else begin
+      stage1_stall_q <= stall_fire;
     end
   end
 
@@ -551,6 +633,23 @@ module cs_bm_ingress
   follow_slot_free_a :
   assert property (follow_q |-> !stage2_valid_q)
   else $error("release of a cut sop met a cell in stage 2");
+
+  stall_slot_free_a :
+  assert property (stall_fire |-> !take ##1 !stage1_valid_q ##1 !stage2_valid_q && !follow_q)
+  else $error("stall operation met a cell or a release in its slot");
+
+  stall_open_a :
+  assert property (stall_fire |-> open_packet[stall_idx])
+  else $error("stall operation for input %0d outside a settled stored packet", stall_idx);
+
+  stall_ends_packet_a :
+  assert property (stage2_stall_q && live2 |-> op_release_o && append_valid && append.bad
+      && (outcome2.malformed == MAL_STALL) && !stored2 && !free_take_o)
+  else $error("stall operation without its release and bad append, or with a store");
+
+  stall_no_answer_a :
+  assert property (stage2_stall_q |=> !enq_rsp_valid_o && !link_wr_valid_o && !credit_ret_valid_o)
+  else $error("stall operation answered, linked or credited");
 `endif
 
 endmodule

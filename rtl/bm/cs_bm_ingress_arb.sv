@@ -16,6 +16,8 @@ module cs_bm_ingress_arb
     input logic soft_reset_i,
     input logic init_done_i,
     input logic loaded_i,
+    // A stall operation takes this cycle's slot
+    input logic hold_i,
 
     input  logic  [CFG.num_input-1:0] cell_valid_i,
     input  cell_t [CFG.num_input-1:0] cell_i,
@@ -98,7 +100,7 @@ module cs_bm_ingress_arb
   end
 
 
-  assign take = init_done_i && !soft_reset_i && loaded_i && !bubble_q && (empty != '1);
+  assign take = init_done_i && !soft_reset_i && loaded_i && !bubble_q && !hold_i && (empty != '1);
 
   always_comb begin
     pop = '0;
@@ -132,6 +134,10 @@ module cs_bm_ingress_arb
   default disable iff (!rst_ni); one_take_a :
   assert property ($onehot0(pop))
   else $error("more than one cell taken");
+
+  no_take_on_hold_a :
+  assert property (hold_i |-> !take)
+  else $error("cell taken in a slot held for a stall operation");
 
   no_take_before_init_a :
   assert property (take |-> init_done_i && loaded_i)

@@ -157,6 +157,24 @@ package cs_bm_ingress_pkg;
     end
   endfunction
 
+  // A stored packet ended by its stall limit, with no cell
+  function automatic void stalled_stored(input logic [CELLS_W-1:0] cells,
+                                         input logic [CELLS_W-1:0] seen, output outcome_t outcome,
+                                         output next_t next);
+    outcome = '0;
+    outcome.action = ACT_DISCARD;
+    outcome.event_kind = IEV_MALFORMED;
+    outcome.malformed = MAL_STALL;
+    outcome.append = 1'b1;
+    outcome.bad = 1'b1;
+    outcome.append_cells = seen;
+    outcome.release_rest = 1'b1;
+    outcome.release_cells = cells - seen;
+    next = '0;
+    next.phase = PH_SKIP;
+    next.skip_credit = 1'b1;
+  endfunction
+
   // Priority of an input's next operation once the stage-1 cell has passed
   function automatic logic [PRIO_W-1:0] target_after(
       input phase_e phase, input logic start, input logic advance,

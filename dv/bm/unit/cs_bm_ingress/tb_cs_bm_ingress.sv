@@ -1,5 +1,6 @@
 // Unit test of cs_bm_ingress with its accounting and free list, at the formal
-// size and at a size with four inputs and ranges that are not powers of two.
+// size and at a size with four inputs, ranges that are not powers of two and a
+// longer stall limit.
 module tb_cs_bm_ingress;
   import cs_bm_pkg::*;
 
@@ -16,7 +17,7 @@ module tb_cs_bm_ingress;
       in_depth: 4,
       max_len: 1024,
       log_depth: 4,
-      stall_cycles: 8
+      stall_cycles: 20
   };
 
   logic clk;
@@ -33,6 +34,8 @@ module tb_cs_bm_ingress;
   int   credit_returns[CONFIGS];
   int   soft_resets   [CONFIGS];
   int   uncontended   [CONFIGS];
+  int   stalls        [CONFIGS];
+  int   stall_breaks  [CONFIGS];
 
   initial begin
     clk = 1'b0;
@@ -54,7 +57,9 @@ module tb_cs_bm_ingress;
       .dropped_o       (dropped[0]),
       .credit_returns_o(credit_returns[0]),
       .soft_resets_o   (soft_resets[0]),
-      .uncontended_o   (uncontended[0])
+      .uncontended_o   (uncontended[0]),
+      .stalls_o        (stalls[0]),
+      .stall_breaks_o  (stall_breaks[0])
   );
 
   tb_cs_bm_ingress_checker #(
@@ -72,7 +77,9 @@ module tb_cs_bm_ingress;
       .dropped_o       (dropped[1]),
       .credit_returns_o(credit_returns[1]),
       .soft_resets_o   (soft_resets[1]),
-      .uncontended_o   (uncontended[1])
+      .uncontended_o   (uncontended[1]),
+      .stalls_o        (stalls[1]),
+      .stall_breaks_o  (stall_breaks[1])
   );
 
   // A reset in mid-traffic, and traffic from the first cycle after it
@@ -101,12 +108,13 @@ module tb_cs_bm_ingress;
       $display("config %0d: %0d cells, %0d stored, %0d good packets, %0d malformed, ", i, cells[i],
                stored[i], packets[i], malformed[i],
                "%0d dropped at admission, %0d credit returns, %0d soft resets, ", dropped[i],
-               credit_returns[i], soft_resets[i], "%0d uncontended cells, %0d errors",
-               uncontended[i], errors[i]);
+               credit_returns[i], soft_resets[i], "%0d uncontended cells, ", uncontended[i],
+               "%0d stalls ended, %0d broken off, %0d errors", stalls[i], stall_breaks[i],
+               errors[i]);
       total_errors += errors[i];
       if (cells[i] < CYCLES_PER_PHASE / 2 || malformed[i] < 100 || dropped[i] < 100
           || packets[i] < 500 || credit_returns[i] < 50 || soft_resets[i] < 2
-          || uncontended[i] < 50) begin
+          || uncontended[i] < 50 || stalls[i] < 20 || stall_breaks[i] < 20) begin
         total_errors++;
         $error("config %0d: too little traffic checked", i);
       end

@@ -20,7 +20,9 @@ module tb_cs_bm_ingress_checker
     output int   dropped_o,
     output int   credit_returns_o,
     output int   soft_resets_o,
-    output int   uncontended_o
+    output int   uncontended_o,
+    output int   stalls_o,
+    output int   stall_breaks_o
 );
 
   localparam int NI = CFG.num_input;
@@ -28,6 +30,7 @@ module tb_cs_bm_ingress_checker
   localparam int DELAY = CFG.free_delay;
   localparam int INIT_CYCLES = (CFG.free_delay > NI + 4) ? CFG.free_delay : NI + 4;
   localparam int MAX_CELLS = (CFG.max_len + CELL_BYTES - 1) / CELL_BYTES;
+  localparam int STALL = CFG.stall_cycles;
 
   typedef enum int {
     IN_IDLE,
@@ -40,6 +43,12 @@ module tb_cs_bm_ingress_checker
     cs_bm_cell_t cell_in;
     int          presented;
   } sent_t;
+
+  // A cell to send, and the cycles the sender then stays quiet
+  typedef struct {
+    cs_bm_cell_t cell_in;
+    int          gap;
+  } pending_t;
 
   typedef struct {
     int addr;
@@ -98,6 +107,7 @@ module tb_cs_bm_ingress_checker
   logic                                                    free_sbe;
   cs_bm_occ_t                                              occ;
   logic              [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0] xoff;
+  logic              [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0] bench_xoff;
   logic                                                    free_ready;
   logic              [       ADDR_W-1:0]                   free_addr;
   logic                                                    free_take;
@@ -142,7 +152,8 @@ module tb_cs_bm_ingress_checker
       .credit_ret_valid_o(credit_ret_valid),
       .credit_ret_o      (credit_ret),
       .err_valid_o       (err_valid),
-      .err_o             (err)
+      .err_o             (err),
+      .xoff_i            (bench_xoff)
   );
 
   cs_bm_account #(
@@ -188,7 +199,7 @@ module tb_cs_bm_ingress_checker
 
   int           cycle;
   int           credits          [NI];
-  cs_bm_cell_t  pending_cells    [NI]  [ $];
+  pending_t     pending_cells    [NI]  [ $];
   sent_t        sent             [NI]  [ $];
   input_model_t model            [NI];
   int           occ_model        [NI]  [NQ];
@@ -216,6 +227,16 @@ module tb_cs_bm_ingress_checker
   int           free_percent;
   int           bad_percent;
   int           phase_left;
+  int           open_percent;
+  int           xoff_mode;
+  int           quiet_until      [NI];
+  bit           xoff_history     [int] [NI];
+  int           stall_count      [NI];
+  bit           stall_ask        [NI];
+  int           took_at          [NI];
+  int           cut_taken_at;
+  int           hold_at;
+  bit           xoff_on          [NI];
 
   function automatic bit chance(int unsigned percent);
     return $urandom_range(99) < percent;
@@ -297,6 +318,7 @@ module tb_cs_bm_ingress_checker
     port   = $urandom_range(CFG.num_port - 1);
     prio   = $urandom_range(NQ - 1);
     kind   = chance(bad_percent) ? $urandom_range(1, 10) : 0;
+    if (kind == 0 && chance(open_percent)) kind = 11;
     case (kind)
       1: length = chance(50) ? $urandom_range(0, 63) : $urandom_range(CFG.max_len + 1, 16383);
       2: port = $urandom_range(CFG.num_port, 7);
@@ -317,27 +339,39 @@ module tb_cs_bm_ingress_checker
     // A packet that stops before its last cell without eop, so that the next
     // sop comes inside it
     if (kind == 9) count = (cells > 1) ? $urandom_range(1, cells - 1) : 1;
+    // A packet left open: its first cells, then a pause about as long as the
+    // stall limit, so that some pauses end the packet and some do not
+    if (kind == 11) begin
+      if (cells == 1) begin
+        length = $urandom_range(CELL_BYTES + 1, CFG.max_len);
+        cells  = (length + CELL_BYTES - 1) / CELL_BYTES;
+      end
+      count = $urandom_range(1, cells - 1);
+    end
     for (int k = 0; k < count; k++) begin
       bit eop;
       int cell_port;
       int cell_prio;
       eop = (k == count - 1);
-      if ((kind == 6 || kind == 9) && k == count - 1) eop = 0;
+      if ((kind == 6 || kind == 9 || kind == 11) && k == count - 1) eop = 0;
       // Later cells that name another port and priority, which the block
       // must not read
       cell_port = (kind == 10 && k > 0) ? $urandom_range(7) : port;
       cell_prio = (kind == 10 && k > 0) ? $urandom_range(7) : prio;
-      pending_cells[i].push_back(make_cell(k == 0, eop, cell_port, cell_prio, length));
+      pending_cells[i].push_back('{make_cell(k == 0, eop, cell_port, cell_prio, length), 0});
+    end
+    if (kind == 11) begin
+      pending_cells[i][$].gap = $urandom_range(STALL / 2, 3 * STALL + 12);
     end
     // A stray cell without sop, also behind a sop that is rejected for its
     // length or index, where the input still skips to the next sop
     if (kind == 7 || (kind inside {[1 : 3]} && chance(50))) begin
-      pending_cells[i].push_back(make_cell(0, chance(50), port, prio, length));
+      pending_cells[i].push_back('{make_cell(0, chance(50), port, prio, length), 0});
     end
     // The eop of the next packet arrives with its sop: a cut at the sop
     if (kind == 8) begin
       length = $urandom_range(CELL_BYTES + 1, CFG.max_len);
-      pending_cells[i].push_back(make_cell(1, 1, port, prio, length));
+      pending_cells[i].push_back('{make_cell(1, 1, port, prio, length), 0});
     end
   endtask
 
@@ -345,9 +379,12 @@ module tb_cs_bm_ingress_checker
     for (int i = 0; i < NI; i++) begin
       cell_valid[i] = 1'b0;
       if (pending_cells[i].size() == 0) queue_packet(i);
-      if (credits[i] > 0 && chance(send_percent[i])) begin
+      if (credits[i] > 0 && cycle >= quiet_until[i] && chance(send_percent[i])) begin
+        pending_t next;
+        next = pending_cells[i].pop_front();
         cell_valid[i] = 1'b1;
-        cell_in[i] = pending_cells[i].pop_front();
+        cell_in[i] = next.cell_in;
+        quiet_until[i] = cycle + next.gap;
         sent[i].push_back('{cell_in: cell_in[i], presented: cycle});
         credits[i]--;
       end
@@ -598,7 +635,7 @@ module tb_cs_bm_ingress_checker
   // Checks of one cycle's outputs
   // ---------------------------------------------------------------------------
 
-  task automatic check_outputs();
+  task automatic check_answer();
     int i;
     int take_cycle;
     int decision_cycle;
@@ -622,6 +659,10 @@ module tb_cs_bm_ingress_checker
     s = sent[i].pop_front();
     cells_o++;
     take_cycle = cycle - 3;
+    took_at[i] = take_cycle;
+    if (s.cell_in.sop && s.cell_in.eop && int'(s.cell_in.length) > CELL_BYTES) begin
+      cut_taken_at = take_cycle;
+    end
     decision_cycle = cycle - 1;
     if (take_cycle < s.presented + 1) begin
       fail($sformatf("input %0d answered %0d cycles after its cell", i, cycle - s.presented));
@@ -634,7 +675,9 @@ module tb_cs_bm_ingress_checker
         if (sent[j][k].presented <= s.presented) contended = 1;
       end
     end
-    if (last_take >= s.presented || init_low_at >= s.presented + 1) contended = 1;
+    if (last_take >= s.presented || init_low_at >= s.presented + 1 || hold_at >= s.presented + 1) begin
+      contended = 1;
+    end
     if (!contended) begin
       uncontended_o++;
       if (take_cycle != s.presented + 1) begin
@@ -755,6 +798,111 @@ module tb_cs_bm_ingress_checker
   endtask
 
 
+  // ---------------------------------------------------------------------------
+  // Stall model, run for the slot whose answer is due now
+  // ---------------------------------------------------------------------------
+
+  // The slot is held while an input asks, and goes to the lowest one unless a
+  // sop cut at once was taken in the slot before.
+  task automatic stall_slot_model(int slot, output int fired, output bit held);
+    fired = -1;
+    held  = 0;
+    for (int i = NI - 1; i >= 0; i--) begin
+      if (stall_ask[i]) begin
+        held  = 1;
+        fired = i;
+      end
+    end
+    if (held) hold_at = slot;
+    if (held && cut_taken_at == slot - 1) fired = -1;
+  endtask
+
+  task automatic check_stall(int i);
+    expect_t want;
+    want.append_valid = 0;
+    want.append = '0;
+    appended(i, model[i].stored, 1, want);
+    if (enq_rsp_valid || link_wr_valid || credit_ret_valid) begin
+      fail($sformatf("stall of input %0d with an answer, link write or credit return", i));
+    end
+    if (!in_event_valid || in_event.kind != IEV_MALFORMED || in_event.malformed != MAL_STALL
+        || int'(in_event.input_idx) != i || int'(in_event.prio) != model[i].prio) begin
+      fail($sformatf(
+           "stall of input %0d: event %b %s %s prio %0d, expected MAL_STALL prio %0d",
+           i,
+           in_event_valid,
+           in_event.kind.name(),
+           in_event.malformed.name(),
+           in_event.prio,
+           model[i].prio
+           ));
+    end
+    if (!err_valid || err.code != BERR_MALFORMED || err.malformed != MAL_STALL
+        || int'(err.where) != i || int'(err.prio) != model[i].prio) begin
+      fail($sformatf(
+           "stall of input %0d: error %b %s %s prio %0d",
+           i,
+           err_valid,
+           err.code.name(),
+           err.malformed.name(),
+           err.prio
+           ));
+    end
+    if (!append_valid || append != want.append) begin
+      fail($sformatf(
+           "stall of input %0d: append %b %p, expected %p", i, append_valid, append, want.append));
+    end
+    for (int k = 0; k < model[i].stored; k++) begin
+      queued.push_back('{addr: -1, input_idx: i, prio: model[i].prio, ready: cycle + 2});
+    end
+
+    // The release goes to the accounting in stage 2, a cycle before the append
+    advance_model(cycle - 1);
+    release_cells_model(i, model[i].prio, model[i].cells - model[i].stored);
+    model[i].state = IN_SKIP;
+    model[i].skip_credit = 1;
+    stall_ask[i] = 0;
+    stall_count[i] = 0;
+    stalls_o++;
+    malformed_o++;
+  endtask
+
+  // Stalled: inside a stored packet, no take of the input in this slot or
+  // the two before it, and XOFF on one of its lossless priorities
+  task automatic stall_count_model(int slot, int fired);
+    for (int i = 0; i < NI; i++) begin
+      bit open;
+      bit stalled;
+      if (i == fired || stall_ask[i]) continue;
+      open = (model[i].state == IN_STORED) && (model[i].stored < model[i].cells);
+      stalled = open && (took_at[i] < slot - 2) && xoff_history.exists(slot) &&
+          xoff_history[slot][i];
+      if (stalled) begin
+        stall_count[i]++;
+        if (stall_count[i] == STALL) stall_ask[i] = 1;
+      end else begin
+        if (stall_count[i] >= STALL / 2) stall_breaks_o++;
+        stall_count[i] = 0;
+      end
+    end
+  endtask
+
+  task automatic check_outputs();
+    int slot;
+    int fired;
+    bit held;
+    slot = cycle - 3;
+    stall_slot_model(slot, fired, held);
+    if (fired >= 0) begin
+      check_stall(fired);
+    end else begin
+      if (held && enq_rsp_valid) fail("cell taken in a slot held for a stall");
+      check_answer();
+    end
+    stall_count_model(slot, fired);
+  endtask
+
+
   // The queues free one cell of an appended packet now and then. Which
   // address goes is not the bench's business here, only that every stored
   // one comes back, so the bench frees the addresses it saw in use.
@@ -800,12 +948,36 @@ module tb_cs_bm_ingress_checker
         pending_cells[i].delete();
       end
     end
+    for (int i = 0; i < NI; i++) begin
+      stall_count[i] = 0;
+      stall_ask[i]   = 0;
+      if (hard) begin
+        took_at[i] = -10;
+        quiet_until[i] = 0;
+      end
+    end
+    if (hard) cut_taken_at = -10;
     pool_model = 0;
     free_events.delete();
     follow_pending = 0;
     in_use_since.delete();
     if (hard) freed_at.delete();
     queued.delete();
+  endtask
+
+  // XOFF as the accounting would raise it: on the lossless priorities of PFC
+  // inputs, steady for a phase or turning on and off
+  task automatic drive_xoff();
+    bench_xoff = '0;
+    for (int i = 0; i < NI; i++) begin
+      if (xoff_mode == 2 && chance(3)) xoff_on[i] = !xoff_on[i];
+      if (xoff_mode == 0) xoff_on[i] = 0;
+      for (int p = 0; p < NQ; p++) begin
+        bench_xoff[i][p] = xoff_on[i] && conf.lossless[i][p] && !conf.credit_mode[i];
+      end
+      xoff_history[cycle][i] = (bench_xoff[i] != '0);
+    end
+    if (xoff_history.exists(cycle - 8)) xoff_history.delete(cycle - 8);
   endtask
 
   task automatic step();
@@ -822,6 +994,9 @@ module tb_cs_bm_ingress_checker
       else foreach (send_percent[i]) send_percent[i] = chance(30) ? 100 : $urandom_range(5, 90);
       free_percent = $urandom_range(20, 100);
       bad_percent  = chance(40) ? $urandom_range(5, 40) : 0;
+      open_percent = chance(50) ? $urandom_range(5, 30) : 0;
+      xoff_mode    = $urandom_range(2);
+      foreach (xoff_on[i]) xoff_on[i] = (xoff_mode == 1) && chance(70);
     end
     phase_left--;
 
@@ -851,6 +1026,7 @@ module tb_cs_bm_ingress_checker
     for (int i = 0; i < NI; i++) enable_history[cycle][i] = input_enable[i];
     if (enable_history.exists(cycle - 8)) enable_history.delete(cycle - 8);
 
+    drive_xoff();
     if (!soft_reset) drive_free();
     drive_senders();
     // Credits pulsed in this cycle can be spent from the next one
@@ -873,6 +1049,13 @@ module tb_cs_bm_ingress_checker
     credit_returns_o = 0;
     soft_resets_o = 0;
     uncontended_o = 0;
+    stalls_o = 0;
+    stall_breaks_o = 0;
+    hold_at = -10;
+    xoff_mode = 0;
+    open_percent = 0;
+    bench_xoff = '0;
+    foreach (xoff_on[i]) xoff_on[i] = 0;
     cycle = 0;
     cell_valid = '0;
     cell_in = '0;
@@ -899,6 +1082,8 @@ module tb_cs_bm_ingress_checker
         init_left = INIT_CYCLES;
         soft_reset_at = -10;
         clear_model(1);
+        bench_xoff = '0;
+        for (int i = 0; i < NI; i++) xoff_history[cycle][i] = 0;
         next_model_cycle = cycle + 1;
         random_conf();
         for (int i = 0; i < NI; i++) enable_history[cycle][i] = input_enable[i];
@@ -911,7 +1096,11 @@ module tb_cs_bm_ingress_checker
           cell_valid = '0;
           free_valid = 1'b0;
           soft_reset = 1'b0;
-          for (int i = 0; i < NI; i++) enable_history[cycle][i] = input_enable[i];
+          bench_xoff = '0;
+          for (int i = 0; i < NI; i++) begin
+            enable_history[cycle][i] = input_enable[i];
+            xoff_history[cycle][i]   = 0;
+          end
         end
       end
     end

@@ -1,0 +1,129 @@
+// Stall counters of the inputs. An input is stalled in a cycle in which it is
+// inside a stored packet with no cell of its own in stages 1 and 2, takes no
+// cell, and has a lossless priority in XOFF. After stall_cycles stalled cycles
+// in a row the input asks for a stall operation, which ends its packet, and the
+// arbiter takes nothing while any input asks. One input is served per cycle,
+// the lowest first.
+module cs_bm_ingress_stall
+  import cs_bm_pkg::*;
+#(
+    parameter cs_bm_cfg_t CFG = BM_CFG_DEFAULT
+) (
+    input logic clk_i,
+    // The assertions' disable iff reads as a synchronous use to the linter.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic soft_reset_i,
+
+    input logic                                       take_i,
+    input logic [      INPUT_W-1:0]                   winner_i,
+    input logic [CFG.num_input-1:0]                   open_i,
+    // Only the configured inputs and priorities are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0] xoff_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // The stage-2 slot after this one is taken, so no operation may start now
+    input logic                                       block_i,
+
+    output logic               hold_o,
+    output logic               fire_o,
+    output logic [INPUT_W-1:0] fire_input_o
+);
+
+  localparam int unsigned NUM_INPUT = CFG.num_input;
+  localparam int unsigned NUM_PRIO = CFG.num_prio;
+  localparam int unsigned INPUT_IDX_W = (NUM_INPUT > 1) ? $clog2(NUM_INPUT) : 1;
+  localparam int unsigned LIMIT = CFG.stall_cycles;
+  localparam int unsigned STALL_W = $clog2(LIMIT + 1);
+
+  logic [NUM_INPUT-1:0]              stalled;
+  logic [NUM_INPUT-1:0]              ask_q;
+  logic [NUM_INPUT-1:0][STALL_W-1:0] count_q;
+  logic [NUM_INPUT-1:0]              served;
+  logic                              fire;
+  logic [  INPUT_W-1:0]              fire_input;
+
+  for (genvar i = 0; i < NUM_INPUT; i++) begin : g_count
+    assign stalled[i] = open_i[i] && (xoff_i[i][NUM_PRIO-1:0] != '0)
+        && !(take_i && (winner_i == INPUT_W'(i)));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q[i] <= '0;
+        ask_q[i]   <= 1'b0;
+      end else if (soft_reset_i || served[i]) begin
+        count_q[i] <= '0;
+        ask_q[i]   <= 1'b0;
+      end else if (!ask_q[i]) begin
+        if (stalled[i]) begin
+          count_q[i] <= count_q[i] + 1'b1;
+          ask_q[i]   <= (count_q[i] == STALL_W'(LIMIT - 1));
+        end else begin
+          count_q[i] <= '0;
+        end
+      end
+    end
+  end
+
+  // Lowest asking input first
+  always_comb begin
+    fire_input = '0;
+    for (int i = NUM_INPUT - 1; i >= 0; i--) begin
+      if (ask_q[i]) begin
+        fire_input = INPUT_W'(i);
+      end
+    end
+  end
+
+  assign fire = (ask_q != '0) && !block_i && !soft_reset_i;
+
+  always_comb begin
+    served = '0;
+    served[INPUT_IDX_W'(fire_input)] = fire;
+  end
+
+  assign hold_o       = (ask_q != '0);
+  assign fire_o       = fire;
+  assign fire_input_o = fire_input;
+
+  // Assertions
+`ifndef SYNTHESIS
+  if (LIMIT < 2) begin : g_limit_check
+    $error("cs_bm_ingress_stall: stall_cycles below 2");
+  end
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); one_served_a :
+  assert property ($onehot0(served))
+  else $error("more than one stall operation in a cycle");
+
+  fire_asked_a :
+  assert property (fire |-> ask_q[INPUT_IDX_W'(fire_input)])
+  else $error("stall operation for an input that did not ask");
+
+  no_take_while_asked_a :
+  assert property (hold_o |-> !take_i)
+  else $error("cell taken while a stall operation waits");
+
+  for (genvar i = 0; i < NUM_INPUT; i++) begin : g_count_check
+    count_in_range_a :
+    assert property (count_q[i] <= STALL_W'(LIMIT))
+    else $error("input %0d stall count past its limit", i);
+
+    ask_at_limit_a :
+    assert property (ask_q[i] == (count_q[i] == STALL_W'(LIMIT)))
+    else $error("input %0d asks off its limit", i);
+
+    ask_open_a :
+    assert property (ask_q[i] |-> open_i[i])
+    else $error("input %0d asks for a stall outside a stored packet", i);
+
+    ask_served_a :
+    assert property (ask_q[i] |-> ##[0:NUM_INPUT] served[i] || soft_reset_i)
+    else $error("input %0d not served within %0d cycles", i, NUM_INPUT);
+  end
+`endif
+
+endmodule
