@@ -19,6 +19,11 @@ address, takes a new one from the free list in the same cycle, and writes
 its link word {address, new address}, so the link of every cell is written
 as the cell arrives and no later write is needed.
 
+A stored packet whose sender stops sending while the input is in XOFF is
+ended by the ingress itself, with a stall operation that takes a slot of
+stage 0 and runs down stages 1 and 2 without a cell (see "Stall
+operations").
+
 Ports
 -----
 
@@ -44,6 +49,8 @@ Port                     Dir   Meaning
 ``op_admit_o``,          out   Stage 2: an admission, or a release of a cut
 ``op_release_o``               packet's cells.
 ``decision_i``           in    The accounting's decision in stage 2.
+``xoff_i``               in    The accounting's XOFF state per input and
+                               priority, for the stall counters.
 ``link_wr_valid_o``,     out   Cell link write: address and next address.
 ``link_wr_o``
 ``append_valid_o``,      out   A packet joins queue {port, priority}.
@@ -202,6 +209,9 @@ sop with eop that is longer than one cell, it takes nothing in the next
 cycle, and the release goes in the stage-2 slot that this leaves empty. The
 release happens only if the sop was admitted.
 
+A stall operation is a third kind of release, of the cells that a stalled
+packet did not store, and has a stage-2 slot of its own (below).
+
 The target of an operation goes to the accounting a cycle ahead: the
 cell's own priority for an admission, the packet's priority for a release,
 with the cells of a release. Stage 0 forms the target as it takes the cell,
@@ -210,10 +220,69 @@ cycle, and registers it, so the accounting reads its counters from flops.
 The cell taken in stage 0 also goes there two cycles ahead (``take_o``), so
 that the accounting can decode its admission checks early.
 
+Stall operations
+~~~~~~~~~~~~~~~~
+
+A stored packet normally ends with a cell of its own input. If the sender
+stops inside the packet while the packet's own reservation holds the input
+in XOFF, a partner that obeys PFC never sends that cell, so the ingress ends
+the packet itself as the interface chapter lays down. ``cs_bm_ingress_stall``
+keeps a counter per input, which advances in every cycle in which the input
+is stalled:
+
+* the input is in ``PH_PACKET`` of a stored packet with cells still to come
+  (seen below cells);
+* no cell or stall operation of the input is in stage 1 or stage 2, so its
+  state is settled;
+* stage 0 takes no cell of the input;
+* ``xoff_i`` is set for one of its priorities.
+
+Any other cycle clears the counter. ``xoff_i`` is the accounting's registered
+XOFF state, which only the lossless priorities of PFC inputs can reach, so a
+credit input never stalls. When the counter reaches ``stall_cycles`` the
+input asks for a stall operation and keeps asking until it is served. While
+any input asks, the arbiter takes no cell (``hold_i`` of
+``cs_bm_ingress_arb``), so no later cell of the input can pass its stall.
+One input is served per cycle, the lowest first. The stall operation runs in
+the slot that the hold leaves empty:
+
+========  =====================================================================
+Cycle     Step
+========  =====================================================================
+*F*       The stall unit serves the input. Stage 0 takes nothing and loads the
+          input and its packet's port, priority and length in place of a cell,
+          and the packet's priority as the target.
+*F* + 1   Stage 1: the outcome is ``MAL_STALL``. The cells seen are appended
+          as bad, ``cells - seen`` are released, and the input goes to
+          ``PH_SKIP`` with credit returns. The cells released go to the
+          accounting with the target.
+*F* + 2   Stage 2: the release goes to the accounting. No address is taken
+          and no link is written.
+*F* + 3   ``append``, ``in_event`` (``IEV_MALFORMED`` with ``MAL_STALL``) and
+          ``err`` (``BERR_MALFORMED``) are valid, with the packet's priority.
+          There is no ``enq_rsp`` and no credit return.
+========  =====================================================================
+
+The first cell of the input taken after the stall finds ``PH_SKIP``: a cell
+without sop is discarded silently, and a sop starts the next packet.
+
+For the timing, let *E* be the cycle of the ``enq_rsp`` of the input's last
+cell, the first cycle in which its state is settled. If XOFF is already set
+then, the counter runs from *E*, the input asks from *E* + ``stall_cycles``,
+and if it is served at once the append comes in *E* + ``stall_cycles`` + 3.
+If XOFF rises later, in cycle *X*, the count starts in *X*, which is also the
+cycle of the first ``pfc_tx`` with XOFF when the channel is ready. Each input
+served ahead of it adds a cycle, and so does a sop cut at once in stage 1
+(see "Hazards"). For example, at the formal size, with ``stall_cycles`` = 8
+and both inputs asking together behind such a sop, the second append comes
+in *X* + 13. At 8 inputs that all ask in the same cycle, the last one comes
+``stall_cycles`` + 11 cycles after the later of *E* and *X*.
+
 Events, errors and credit returns
 ---------------------------------
 
-Each cell gives at most one of each, registered with its answer:
+Each cell gives at most one of each, registered with its answer, and a stall
+operation gives its event and error in the cycle its answer would have:
 
 =========================  ===============================================================
 Output                     Given for
@@ -227,8 +296,8 @@ Output                     Given for
                            malformed event whatever the kind.
 ``err``                    ``BERR_HEADROOM`` and ``BERR_CREDIT`` for those decisions,
                            ``BERR_MALFORMED`` with its kind for every malformed event;
-                           ``where`` is the input, ``prio`` the cell's priority, ``addr``
-                           and ``count`` are zero.
+                           ``where`` is the input, ``prio`` the cell's priority (the
+                           packet's for a stall), ``addr`` and ``count`` are zero.
 ``credit_ret``             a discarded cell of a credit input, except a disabled drop, a
                            cell of a packet dropped at admission (a credit violation) and
                            a cell skipped after a soft reset. The priority is the one the
@@ -257,6 +326,16 @@ their cells, and the inputs restart in ``PH_SKIP``.
 **A reset in mid-traffic.** The queues, the credits and every state clear,
 and cells in flight are lost without an answer.
 
+**A stall next to a sop cut at once.** The release of a sop cut at once
+uses the stage-2 slot of the cycle after the sop's take. A stall operation
+started in that cycle would meet it in stage 2, so the stall unit waits one
+cycle while stage 1 holds such a sop (``block_i``). The hold stays on, and
+that cycle takes nothing anyway.
+
+**A stall and a soft reset.** The soft reset clears every counter and every
+request, and a stall operation in stage 1 or 2 is dropped like a cell, with
+no release, append, event or error.
+
 **The free list empty.** It cannot be while the pools add up and no word
 of the free FIFO has been lost, as the free list chapter shows, so the
 ingress takes an address without looking at ``free_ready_i``. The free list
@@ -276,7 +355,14 @@ The RTL asserts that:
   in the queue, owed, in flight and held by the sender add up to
   ``in_depth`` once granted;
 * no address is taken from an empty free list;
-* the release of a sop cut at once finds stage 2 empty.
+* the release of a sop cut at once finds stage 2 empty;
+* no cell is taken while an input asks for a stall operation, at most one
+  input is served per cycle, a counter never passes ``stall_cycles``, an input
+  asks exactly at the limit and is served within ``num_input`` cycles;
+* a stall operation is only for an input inside a settled stored packet, its
+  slot holds no cell in any stage and no release of a cut sop, and it gives
+  its release and a bad append, with no answer, link write, free-list take or
+  credit return.
 
 Verification
 ------------
@@ -298,6 +384,15 @@ taken in the cycle after it came, and that no sender ever holds more than
 sops cut at once, lengths and indexes out of range (half of them followed
 by a stray cell without sop, which must be skipped silently), sparse phases
 and phases at full rate. A hard reset comes in mid-traffic.
+
+The bench also drives ``xoff_i`` itself, off, steady or turning on and off,
+on the lossless priorities of PFC inputs, and has senders that stop inside a
+packet for about the stall limit (8 at the formal size, 20 at the four-input
+size). Its model runs the stall counters three cycles behind the design, from
+the answers. It checks every stall that ends a packet (the append, the
+release, the event and the error, and that no cell is answered in its slot)
+and counts the counts broken off after half the limit by a take or by XOFF
+falling.
 
 Synthesis
 ---------

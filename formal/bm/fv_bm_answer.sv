@@ -3,20 +3,21 @@
 module fv_bm_answer
   import cs_bm_pkg::*;
 (
-    input logic                                          clk_i,
-    input logic                                          reset_i,
-    input logic                                          soft_reset_i,
-    input logic                                          init_done_i,
-    input cs_bm_conf_t                                   conf_i,
-    input logic            [          NUM_INPUT_MAX-1:0] input_enable_i,
-    input logic            [BM_CFG_FORMAL.num_input-1:0] cell_valid_i,
-    input cs_bm_cell_t     [BM_CFG_FORMAL.num_input-1:0] cell_i,
-    input logic                                          free_ready_i,
-    input logic            [                 ADDR_W-1:0] free_addr_i,
-    input cs_bm_decision_t                               decision_i,
+    input logic                                                            clk_i,
+    input logic                                                            reset_i,
+    input logic                                                            soft_reset_i,
+    input logic                                                            init_done_i,
+    input cs_bm_conf_t                                                     conf_i,
+    input logic            [          NUM_INPUT_MAX-1:0]                   input_enable_i,
+    input logic            [BM_CFG_FORMAL.num_input-1:0]                   cell_valid_i,
+    input cs_bm_cell_t     [BM_CFG_FORMAL.num_input-1:0]                   cell_i,
+    input logic                                                            free_ready_i,
+    input logic            [                 ADDR_W-1:0]                   free_addr_i,
+    input cs_bm_decision_t                                                 decision_i,
+    input logic            [          NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0] xoff_i,
     // Choice of the followed cell
-    input logic                                          pick_i,
-    input logic            [                INPUT_W-1:0] pick_input_i
+    input logic                                                            pick_i,
+    input logic            [                INPUT_W-1:0]                   pick_input_i
 );
 
   localparam cs_bm_cfg_t CFG = BM_CFG_FORMAL;
@@ -33,8 +34,12 @@ module fv_bm_answer
   // first. One cell is taken in every cycle but a bubble, and a bubble only
   // follows the take of a sop with eop whose length asks for more cells. The
   // first cycle after the cell is presented may also be such a bubble, so the
-  // take comes at most 2 * DEPTH * NI cycles after the cell is presented.
-  localparam int unsigned TAKE_MAX = 2 * DEPTH * NI;
+  // take comes at most 2 * DEPTH * NI cycles after the cell is presented. A
+  // stall operation holds one more slot, at most once per input while the
+  // cell waits: its next one needs a take and stall_cycles stalled cycles.
+  localparam int unsigned TAKE_MAX = 2 * DEPTH * NI + NI;
+  localparam int unsigned STALL = CFG.stall_cycles;
+  localparam int unsigned STALL_W = $clog2(STALL + 1);
   localparam int unsigned AGE_W = $clog2(TAKE_MAX + 2);
   localparam int unsigned BUDGET_W = AGE_W + 2;
 
@@ -63,6 +68,13 @@ module fv_bm_answer
   logic           [       INPUT_W-1:0]               stage1_input;
   logic                                              stage2_valid;
   logic           [       INPUT_W-1:0]               stage2_input;
+  logic           [            NI-1:0]               ask;
+  logic           [            NI-1:0][ STALL_W-1:0] stall_count;
+  logic           [            NI-1:0]               in_packet;
+  logic                                              stall_fire;
+  logic           [       INPUT_W-1:0]               stall_input;
+  logic                                              stage1_stall;
+  logic                                              stage2_stall;
 
   /* verilator lint_off PINCONNECTEMPTY */
   fv_bm_env #(
@@ -101,6 +113,7 @@ module fv_bm_answer
       .free_addr_i    (free_addr_i),
       .free_take_o    (free_take),
       .decision_i     (decision_i),
+      .xoff_i         (xoff_i),
       .link_wr_valid_o(),
       .append_valid_o (),
       .stored_o       (stored),
@@ -116,7 +129,14 @@ module fv_bm_answer
       .stage1_valid_o (stage1_valid),
       .stage1_input_o (stage1_input),
       .stage2_valid_o (stage2_valid),
-      .stage2_input_o (stage2_input)
+      .stage2_input_o (stage2_input),
+      .ask_o          (ask),
+      .stall_count_o  (stall_count),
+      .in_packet_o    (in_packet),
+      .stall_fire_o   (stall_fire),
+      .stall_input_o  (stall_input),
+      .stage1_stall_o (stage1_stall),
+      .stage2_stall_o (stage2_stall)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -199,6 +219,38 @@ module fv_bm_answer
     end
   end
 
+  // Cycles since each input's last take, and the inputs that had a stall
+  // operation while the cell waits and took a cell after it
+  logic [      NI-1:0][AGE_W-1:0] since_take_q;
+  logic [      NI-1:0]            spent_q;
+  logic [      NI-1:0]            took_since_q;
+  logic [BUDGET_W-1:0]            holds_left;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_take_q <= '1;
+      spent_q      <= '0;
+      took_since_q <= '0;
+    end else begin
+      for (int j = 0; j < NI; j++) begin
+        if (pop[j]) since_take_q[j] <= AGE_W'(1);
+        else if (since_take_q[j] != '1) since_take_q[j] <= since_take_q[j] + 1'b1;
+        if (!following_q || taken) begin
+          spent_q[j]      <= 1'b0;
+          took_since_q[j] <= 1'b0;
+        end else begin
+          if (stall_fire && stall_input == INPUT_W'(j)) spent_q[j] <= 1'b1;
+          if (spent_q[j] && pop[j]) took_since_q[j] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    holds_left = BUDGET_W'(NI);
+    for (int j = 0; j < NI; j++) holds_left = holds_left - BUDGET_W'(spent_q[j]);
+  end
+
   // Takes that may still come before the followed cell: every cell ahead of
   // it, and for every other input one take for each of those and one more if
   // round robin reaches that input before the followed one
@@ -221,7 +273,7 @@ module fv_bm_answer
         takes_left = takes_left + 1'b1;
       end
     end
-    budget = BUDGET_W'(age_q) + BUDGET_W'(bubble) + 2 * takes_left;
+    budget = BUDGET_W'(age_q) + BUDGET_W'(bubble) + 2 * takes_left + holds_left;
   end
 
   // ---------------------------------------------------------------------------
@@ -273,8 +325,39 @@ module fv_bm_answer
       end
       if (bubble) assert (take_q[1]);
 
+      // Stall operations run in slots that took nothing
+      if (stage1_stall) assert (!take_q[1]);
+      if (stage2_stall) assert (!take_q[2]);
+      if (stage1_stall) assert (int'(stage1_input) < NI);
+      for (int j = 0; j < NI; j++) begin
+        assert (stall_count[j] <= STALL_W'(STALL));
+        assert (ask[j] == (stall_count[j] == STALL_W'(STALL)));
+        assert (since_take_q[j] != '0);
+        if (since_take_q[j] == AGE_W'(1)) assert (take_q[1] && winner_q[1] == INPUT_IDX_W'(j));
+        if (since_take_q[j] == AGE_W'(2)) assert (take_q[2] && winner_q[2] == INPUT_IDX_W'(j));
+        // An input counts only once its last cell has left stage 2
+        if (stall_count[j] != '0) begin
+          assert ((AGE_W + 1)'(stall_count[j]) + 3 <= (AGE_W + 1)'(since_take_q[j]));
+        end
+        if (took_since_q[j]) assert (spent_q[j]);
+        if (spent_q[j]) begin
+          assert (following_q);
+          assert (!ask[j]);
+          if (!took_since_q[j]) begin
+            assert (stall_count[j] == '0);
+            assert (!(take_q[1] && winner_q[1] == INPUT_IDX_W'(j)));
+            assert (!(take_q[2] && winner_q[2] == INPUT_IDX_W'(j)));
+            assert (!in_packet[j] || (stage1_stall && stage1_input == INPUT_W'(j))
+                || (stage2_stall && stage2_input == INPUT_W'(j)));
+          end else begin
+            assert (since_take_q[j] < age_q);
+          end
+        end
+      end
+
       // The followed cell is still queued behind the cells ahead of it
       if (following_q) begin
+        assert (age_q != '0);
         assert (int'(input_q) < NI);
         assert (ahead_q < stored[input_q]);
         assert (granted[input_q]);
