@@ -23,7 +23,7 @@ module cs_bm_ingress_stall
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0] xoff_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // The stage-2 slot after this one is taken, so no operation may start now
+    // No stall operation may start in this slot
     input logic                                       block_i,
 
     output logic               hold_o,
