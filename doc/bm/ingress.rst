@@ -385,14 +385,17 @@ sops cut at once, lengths and indexes out of range (half of them followed
 by a stray cell without sop, which must be skipped silently), sparse phases
 and phases at full rate. A hard reset comes in mid-traffic.
 
-The bench also drives ``xoff_i`` itself, off, steady or turning on and off,
-on the lossless priorities of PFC inputs, and has senders that stop inside a
-packet for about the stall limit (8 at the formal size, 20 at the four-input
-size). Its model runs the stall counters three cycles behind the design, from
-the answers. It checks every stall that ends a packet (the append, the
-release, the event and the error, and that no cell is answered in its slot)
-and counts the counts broken off after half the limit by a take or by XOFF
-falling.
+The bench also drives ``xoff_i`` itself on the lossless priorities of PFC
+inputs: off, steady, turning on and off per input, or rising and falling for
+every input at once as a full pool would. Its senders stop inside a packet
+for about the stall limit (8 at the formal size, 20 at the four-input size).
+The model runs the stall counters three cycles behind the design, from the
+answers. It checks every stall that ends a packet (the append, the release,
+the event and the error, the slot held, and that no cell is answered in it),
+and counts the stalls served after a wait behind another input or a sop cut
+at once, and the counts broken off after half the limit by a take or by XOFF
+falling. A seed gives some 200 stalls at each size, some 15 of them after a
+wait at four inputs, and about twice as many counts broken off.
 
 Synthesis
 ---------

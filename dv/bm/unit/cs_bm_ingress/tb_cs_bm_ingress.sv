@@ -36,6 +36,7 @@ module tb_cs_bm_ingress;
   int   uncontended   [CONFIGS];
   int   stalls        [CONFIGS];
   int   stall_breaks  [CONFIGS];
+  int   stalls_waited [CONFIGS];
 
   initial begin
     clk = 1'b0;
@@ -59,7 +60,8 @@ module tb_cs_bm_ingress;
       .soft_resets_o   (soft_resets[0]),
       .uncontended_o   (uncontended[0]),
       .stalls_o        (stalls[0]),
-      .stall_breaks_o  (stall_breaks[0])
+      .stall_breaks_o  (stall_breaks[0]),
+      .stalls_waited_o (stalls_waited[0])
   );
 
   tb_cs_bm_ingress_checker #(
@@ -79,7 +81,8 @@ module tb_cs_bm_ingress;
       .soft_resets_o   (soft_resets[1]),
       .uncontended_o   (uncontended[1]),
       .stalls_o        (stalls[1]),
-      .stall_breaks_o  (stall_breaks[1])
+      .stall_breaks_o  (stall_breaks[1]),
+      .stalls_waited_o (stalls_waited[1])
   );
 
   // A reset in mid-traffic, and traffic from the first cycle after it
@@ -109,8 +112,8 @@ module tb_cs_bm_ingress;
                stored[i], packets[i], malformed[i],
                "%0d dropped at admission, %0d credit returns, %0d soft resets, ", dropped[i],
                credit_returns[i], soft_resets[i], "%0d uncontended cells, ", uncontended[i],
-               "%0d stalls ended, %0d broken off, %0d errors", stalls[i], stall_breaks[i],
-               errors[i]);
+               "%0d stalls ended (%0d of them after a wait), %0d broken off, ", stalls[i],
+               stalls_waited[i], stall_breaks[i], "%0d errors", errors[i]);
       total_errors += errors[i];
       if (cells[i] < CYCLES_PER_PHASE / 2 || malformed[i] < 100 || dropped[i] < 100
           || packets[i] < 500 || credit_returns[i] < 50 || soft_resets[i] < 2
@@ -118,6 +121,14 @@ module tb_cs_bm_ingress;
         total_errors++;
         $error("config %0d: too little traffic checked", i);
       end
+    end
+
+    // Two inputs that ask for a stall in the same cycle need two stored
+    // packets left open at once, which the small pools of the formal size
+    // seldom hold, so the wait is required over both sizes together.
+    if (stalls_waited[0] + stalls_waited[1] < 4) begin
+      total_errors++;
+      $error("too few stalls served after a wait");
     end
 
     if (total_errors == 0) $display("TEST PASSED");

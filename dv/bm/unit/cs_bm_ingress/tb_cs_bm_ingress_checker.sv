@@ -22,7 +22,8 @@ module tb_cs_bm_ingress_checker
     output int   soft_resets_o,
     output int   uncontended_o,
     output int   stalls_o,
-    output int   stall_breaks_o
+    output int   stall_breaks_o,
+    output int   stalls_waited_o
 );
 
   localparam int NI = CFG.num_input;
@@ -234,6 +235,7 @@ module tb_cs_bm_ingress_checker
   int           stall_count      [NI];
   bit           stall_ask        [NI];
   int           took_at          [NI];
+  int           asked_at         [NI];
   int           cut_taken_at;
   int           hold_at;
   bit           xoff_on          [NI];
@@ -361,7 +363,8 @@ module tb_cs_bm_ingress_checker
       pending_cells[i].push_back('{make_cell(k == 0, eop, cell_port, cell_prio, length), 0});
     end
     if (kind == 11) begin
-      pending_cells[i][$].gap = $urandom_range(STALL / 2, 3 * STALL + 12);
+      pending_cells[i][$].gap = (xoff_mode == 3) ? $urandom_range(2 * STALL, 4 * STALL + 12) :
+          $urandom_range(STALL / 2, 3 * STALL + 12);
     end
     // A stray cell without sop, also behind a sop that is rejected for its
     // length or index, where the input still skips to the next sop
@@ -861,7 +864,8 @@ module tb_cs_bm_ingress_checker
     release_cells_model(i, model[i].prio, model[i].cells - model[i].stored);
     model[i].state = IN_SKIP;
     model[i].skip_credit = 1;
-    stall_ask[i] = 0;
+    if (asked_at[i] < cycle - 3) stalls_waited_o++;
+    stall_ask[i]   = 0;
     stall_count[i] = 0;
     stalls_o++;
     malformed_o++;
@@ -879,7 +883,10 @@ module tb_cs_bm_ingress_checker
           xoff_history[slot][i];
       if (stalled) begin
         stall_count[i]++;
-        if (stall_count[i] == STALL) stall_ask[i] = 1;
+        if (stall_count[i] == STALL) begin
+          stall_ask[i] = 1;
+          asked_at[i]  = slot + 1;
+        end
       end else begin
         if (stall_count[i] >= STALL / 2) stall_breaks_o++;
         stall_count[i] = 0;
@@ -966,11 +973,15 @@ module tb_cs_bm_ingress_checker
   endtask
 
   // XOFF as the accounting would raise it: on the lossless priorities of PFC
-  // inputs, steady for a phase or turning on and off
+  // inputs, steady for a phase or turning on and off, alone or all together
+  // as a full pool would, so that several inputs ask for a stall at once
   task automatic drive_xoff();
+    bit all_on;
     bench_xoff = '0;
+    all_on = chance(2) ? !xoff_on[0] : xoff_on[0];
     for (int i = 0; i < NI; i++) begin
       if (xoff_mode == 2 && chance(3)) xoff_on[i] = !xoff_on[i];
+      if (xoff_mode == 3) xoff_on[i] = all_on;
       if (xoff_mode == 0) xoff_on[i] = 0;
       for (int p = 0; p < NQ; p++) begin
         bench_xoff[i][p] = xoff_on[i] && conf.lossless[i][p] && !conf.credit_mode[i];
@@ -994,8 +1005,10 @@ module tb_cs_bm_ingress_checker
       else foreach (send_percent[i]) send_percent[i] = chance(30) ? 100 : $urandom_range(5, 90);
       free_percent = $urandom_range(20, 100);
       bad_percent  = chance(40) ? $urandom_range(5, 40) : 0;
-      open_percent = chance(50) ? $urandom_range(5, 30) : 0;
-      xoff_mode    = $urandom_range(2);
+      open_percent = chance(50) ? (chance(30) ? 90 : $urandom_range(5, 30)) : 0;
+      xoff_mode    = $urandom_range(3);
+      // XOFF that rises for every input at once meets packets left open
+      if (xoff_mode == 3) open_percent = 90;
       foreach (xoff_on[i]) xoff_on[i] = (xoff_mode == 1) && chance(70);
     end
     phase_left--;
@@ -1050,6 +1063,7 @@ module tb_cs_bm_ingress_checker
     soft_resets_o = 0;
     uncontended_o = 0;
     stalls_o = 0;
+    stalls_waited_o = 0;
     stall_breaks_o = 0;
     hold_at = -10;
     xoff_mode = 0;
