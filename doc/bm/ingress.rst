@@ -416,7 +416,7 @@ and so on), the units have:
 Unit               Slack (ps)  Cells   Flops  Macros  Area (um2)
 =================  ==========  ======  =====  ======  ===========
 cs_bm_account      +79.6       22,578  3,361  0       3,538
-cs_bm_ingress      +166.1      5,963   1,549  0       865
+cs_bm_ingress      +183.3      6,690   1,658  0       972
 cs_bm_freelist     +820.2      2,342   409    64      17,939
 =================  ==========  ======  =====  ======  ===========
 
