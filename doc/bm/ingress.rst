@@ -157,7 +157,8 @@ The cell outcomes are the interface's table. In terms of the phases:
   ends it as overlong (``MAL_LONG``, then ``PH_SKIP``), and a sop ends it
   (``MAL_SOP_INSIDE``, the sop discarded, then ``PH_SKIP``). Each of these
   appends the stored cells as a bad packet, and a cut or a sop also
-  releases the cells not stored.
+  releases the cells not stored. A stall operation ends the packet in the
+  same way as a sop, without a cell (``MAL_STALL``, then ``PH_SKIP``).
 * In ``PH_PACKET`` of a packet dropped at admission, cells are discarded
   to the eop without a credit return, and a sop is ``MAL_SOP_INSIDE`` and
   leads to ``PH_SKIP``.
