@@ -14,7 +14,6 @@ module fv_bm_answer
     input logic                                                            free_ready_i,
     input logic            [                 ADDR_W-1:0]                   free_addr_i,
     input cs_bm_decision_t                                                 decision_i,
-    input logic            [          NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0] xoff_i,
     // Choice of the followed cell
     input logic                                                            pick_i,
     input logic            [                INPUT_W-1:0]                   pick_input_i
@@ -36,7 +35,8 @@ module fv_bm_answer
   // first cycle after the cell is presented may also be such a bubble, so the
   // take comes at most 2 * DEPTH * NI cycles after the cell is presented. A
   // stall operation holds one more slot, at most once per input while the
-  // cell waits: its next one needs a take and stall_cycles stalled cycles.
+  // cell waits: its next one needs a take and then stall_cycles cycles with
+  // the input's queue empty.
   localparam int unsigned TAKE_MAX = 2 * DEPTH * NI + NI;
   localparam int unsigned STALL = CFG.stall_cycles;
   localparam int unsigned STALL_W = $clog2(STALL + 1);
@@ -113,7 +113,6 @@ module fv_bm_answer
       .free_addr_i    (free_addr_i),
       .free_take_o    (free_take),
       .decision_i     (decision_i),
-      .xoff_i         (xoff_i),
       .link_wr_valid_o(),
       .append_valid_o (),
       .stored_o       (stored),
@@ -331,20 +330,22 @@ module fv_bm_answer
       if (stage1_stall) assert (int'(stage1_input) < NI);
       for (int j = 0; j < NI; j++) begin
         assert (stall_count[j] <= STALL_W'(STALL));
-        assert (ask[j] == (stall_count[j] == STALL_W'(STALL)));
+        if (ask[j]) assert (stall_count[j] == STALL_W'(STALL));
         assert (since_take_q[j] != '0);
         if (since_take_q[j] == AGE_W'(1)) assert (take_q[1] && winner_q[1] == INPUT_IDX_W'(j));
         if (since_take_q[j] == AGE_W'(2)) assert (take_q[2] && winner_q[2] == INPUT_IDX_W'(j));
-        // An input counts only once its last cell has left stage 2
+        // An input counts from the cycle after its last take
         if (stall_count[j] != '0) begin
-          assert ((AGE_W + 1)'(stall_count[j]) + 3 <= (AGE_W + 1)'(since_take_q[j]));
+          assert ((AGE_W + 1)'(stall_count[j]) + 1 <= (AGE_W + 1)'(since_take_q[j]));
         end
+        // A stall operation restarts its input's count
+        if (stage1_stall && stage1_input == INPUT_W'(j)) assert (stall_count[j] == '0);
+        if (stage2_stall && stage2_input == INPUT_W'(j)) assert (stall_count[j] <= STALL_W'(1));
         if (took_since_q[j]) assert (spent_q[j]);
         if (spent_q[j]) begin
           assert (following_q);
           assert (!ask[j]);
           if (!took_since_q[j]) begin
-            assert (stall_count[j] == '0);
             assert (!(take_q[1] && winner_q[1] == INPUT_IDX_W'(j)));
             assert (!(take_q[2] && winner_q[2] == INPUT_IDX_W'(j)));
             assert (!in_packet[j] || (stage1_stall && stage1_input == INPUT_W'(j))

@@ -24,7 +24,6 @@ module fv_bm_ingress_dut
     input  logic            [       ADDR_W-1:0]                   free_addr_i,
     output logic                                                  free_take_o,
     input  cs_bm_decision_t                                       decision_i,
-    input  logic            [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0] xoff_i,
     output logic                                                  link_wr_valid_o,
     output logic                                                  append_valid_o,
 
@@ -90,8 +89,7 @@ module fv_bm_ingress_dut
       .credit_ret_valid_o(),
       .credit_ret_o      (),
       .err_valid_o       (),
-      .err_o             (),
-      .xoff_i            (xoff_i)
+      .err_o             ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -5,9 +5,10 @@
 // the append and the events are registered. Stage 1 does not wait for the
 // decision on a packet's sop: it prepares the outcome of a cell for a stored
 // and for a dropped packet, and stage 2 picks one. The queues and the arbiter
-// of stage 0 are in cs_bm_ingress_arb. A packet that its sender leaves open
-// in XOFF is ended by a stall operation, which takes a slot of stage 0 and
-// runs down stages 1 and 2 without a cell (cs_bm_ingress_stall).
+// of stage 0 are in cs_bm_ingress_arb. A stored packet whose input sends no
+// cell for stall_cycles cycles is ended by a stall operation, which takes a
+// slot of stage 0 and runs down stages 1 and 2 without a cell
+// (cs_bm_ingress_stall).
 module cs_bm_ingress
   import cs_bm_pkg::*;
   import cs_bm_ingress_pkg::*;
@@ -57,10 +58,7 @@ module cs_bm_ingress
     output logic              credit_ret_valid_o,
     output cs_bm_credit_ret_t credit_ret_o,
     output logic              err_valid_o,
-    output cs_bm_err_t        err_o,
-
-    // The accounting's XOFF state, for the stall counters
-    input logic [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0] xoff_i
+    output cs_bm_err_t        err_o
 );
 
   localparam int unsigned NUM_INPUT = CFG.num_input;
@@ -114,6 +112,7 @@ module cs_bm_ingress
   cell_fields_t                   stall_fields;
   logic                           stage1_stall_q;
   logic         [  NUM_INPUT-1:0] open_packet;
+  logic         [  NUM_INPUT-1:0] queue_empty;
   logic                           stall_block;
 
   cs_bm_ingress_arb #(
@@ -131,7 +130,8 @@ module cs_bm_ingress
       .cell_credit_o(cell_credit_o),
       .take_o       (take),
       .winner_o     (winner),
-      .head_o       (head)
+      .head_o       (head),
+      .empty_o      (queue_empty)
   );
 
   assign winner_idx = input_index(winner);
@@ -410,6 +410,8 @@ module cs_bm_ingress
     end
   end
 
+  logic [NUM_INPUT-1:0] settled;
+
   for (genvar i = 0; i < NUM_INPUT; i++) begin : g_state
     logic stage1_here;
     logic stage2_here;
@@ -417,10 +419,12 @@ module cs_bm_ingress
     assign stage1_here = (stage1_valid_q || stage1_stall_q) && (in1 == INPUT_IDX_W'(i));
     assign stage2_here = (in2 == INPUT_IDX_W'(i));
 
-    // Inside a stored packet, with no operation of the input in stages 1 and 2
+    // The packet state is read as it stands. A stall asks stall_cycles
+    // cycles after the input's last take, when no operation of the input is
+    // left in stages 1 and 2, and the assertions check that.
     assign open_packet[i] = (phase_q[i] == PH_PACKET) && stored_q[i]
-        && (seen_q[i] < packet_cells_q[i]) && !stage1_here
-        && !((stage2_valid_q || stage2_stall_q) && stage2_here);
+        && (seen_q[i] < packet_cells_q[i]);
+    assign settled[i] = !stage1_here && !((stage2_valid_q || stage2_stall_q) && stage2_here);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -479,8 +483,8 @@ module cs_bm_ingress
       .soft_reset_i(soft_reset_i),
       .take_i      (take),
       .winner_i    (winner),
+      .empty_i     (queue_empty),
       .open_i      (open_packet),
-      .xoff_i      (xoff_i),
       .block_i     (stall_block),
       .hold_o      (stall_hold),
       .fire_o      (stall_fire),
@@ -639,8 +643,14 @@ module cs_bm_ingress
   else $error("stall operation met a cell or a release in its slot");
 
   stall_open_a :
-  assert property (stall_fire |-> open_packet[stall_idx])
+  assert property (stall_fire |-> open_packet[stall_idx] && settled[stall_idx])
   else $error("stall operation for input %0d outside a settled stored packet", stall_idx);
+
+  // A cell of the input taken from the cycle after the stall operation on
+  // reaches stage 1 once this phase is in place.
+  stall_skips_a :
+  assert property (stage1_stall_q && !soft_reset_i |=> phase_q[$past(in1)] == PH_SKIP)
+  else $error("stall operation left its input outside PH_SKIP");
 
   stall_ends_packet_a :
   assert property (stage2_stall_q && live2 |-> op_release_o && append_valid && append.bad

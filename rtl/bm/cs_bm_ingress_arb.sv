@@ -26,7 +26,10 @@ module cs_bm_ingress_arb
     // Cell taken in this cycle, from the head of the winner's queue
     output logic                take_o,
     output logic  [INPUT_W-1:0] winner_o,
-    output cell_t               head_o
+    output cell_t               head_o,
+
+    // Queues that held no cell at the start of this cycle
+    output logic [CFG.num_input-1:0] empty_o
 );
 
   localparam int unsigned NUM_INPUT = CFG.num_input;
@@ -126,6 +129,7 @@ module cs_bm_ingress_arb
   assign take_o   = take;
   assign winner_o = INPUT_W'(winner);
   assign head_o   = head[winner];
+  assign empty_o  = empty;
 
   // Assertions
 `ifndef SYNTHESIS

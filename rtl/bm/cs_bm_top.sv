@@ -141,8 +141,7 @@ module cs_bm_top
       .credit_ret_valid_o(credit_ret_valid),
       .credit_ret_o      (credit_ret),
       .err_valid_o       (ingress_err_valid),
-      .err_o             (ingress_err),
-      .xoff_i            (xoff)
+      .err_o             (ingress_err)
   );
 
   cs_bm_account #(

@@ -22,7 +22,8 @@ module sva_bm_answer
   // before the cell itself. A cell is taken in every cycle but the one after
   // the take of a sop with eop whose length asks for more cells, and the slots
   // of stall operations. Each input has at most one of those while a cell
-  // waits, because its next stall needs a take and stall_cycles more cycles.
+  // waits, because its next stall needs a take and then stall_cycles cycles
+  // with the input's queue empty.
   localparam int unsigned TAKE_MAX = 2 * CFG.in_depth * CFG.num_input + CFG.num_input;
   localparam int unsigned ANSWER_DELAY = 3;
   localparam int unsigned ANSWER_MAX = TAKE_MAX + ANSWER_DELAY;

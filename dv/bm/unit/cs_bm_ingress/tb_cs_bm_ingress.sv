@@ -37,6 +37,10 @@ module tb_cs_bm_ingress;
   int   stalls        [CONFIGS];
   int   stall_breaks  [CONFIGS];
   int   stalls_waited [CONFIGS];
+  int   stalls_credit [CONFIGS];
+  int   stalls_lossy  [CONFIGS];
+  int   edge_kept     [CONFIGS];
+  int   edge_ended    [CONFIGS];
 
   initial begin
     clk = 1'b0;
@@ -61,7 +65,11 @@ module tb_cs_bm_ingress;
       .uncontended_o   (uncontended[0]),
       .stalls_o        (stalls[0]),
       .stall_breaks_o  (stall_breaks[0]),
-      .stalls_waited_o (stalls_waited[0])
+      .stalls_waited_o (stalls_waited[0]),
+      .stalls_credit_o (stalls_credit[0]),
+      .stalls_lossy_o  (stalls_lossy[0]),
+      .edge_kept_o     (edge_kept[0]),
+      .edge_ended_o    (edge_ended[0])
   );
 
   tb_cs_bm_ingress_checker #(
@@ -82,7 +90,11 @@ module tb_cs_bm_ingress;
       .uncontended_o   (uncontended[1]),
       .stalls_o        (stalls[1]),
       .stall_breaks_o  (stall_breaks[1]),
-      .stalls_waited_o (stalls_waited[1])
+      .stalls_waited_o (stalls_waited[1]),
+      .stalls_credit_o (stalls_credit[1]),
+      .stalls_lossy_o  (stalls_lossy[1]),
+      .edge_kept_o     (edge_kept[1]),
+      .edge_ended_o    (edge_ended[1])
   );
 
   // A reset in mid-traffic, and traffic from the first cycle after it
@@ -112,23 +124,20 @@ module tb_cs_bm_ingress;
                stored[i], packets[i], malformed[i],
                "%0d dropped at admission, %0d credit returns, %0d soft resets, ", dropped[i],
                credit_returns[i], soft_resets[i], "%0d uncontended cells, ", uncontended[i],
-               "%0d stalls ended (%0d of them after a wait), %0d broken off, ", stalls[i],
-               stalls_waited[i], stall_breaks[i], "%0d errors", errors[i]);
+               "%0d stalls ended (%0d after a wait, %0d on credit inputs, %0d lossy), ", stalls[i],
+               stalls_waited[i], stalls_credit[i], stalls_lossy[i],
+               "%0d broken off (%0d by a cell at the boundary minus one), ", stall_breaks[i],
+               edge_kept[i], "%0d cells at the boundary discarded, ", edge_ended[i], "%0d errors",
+               errors[i]);
       total_errors += errors[i];
       if (cells[i] < CYCLES_PER_PHASE / 2 || malformed[i] < 100 || dropped[i] < 100
           || packets[i] < 500 || credit_returns[i] < 50 || soft_resets[i] < 2
-          || uncontended[i] < 50 || stalls[i] < 20 || stall_breaks[i] < 20) begin
+          || uncontended[i] < 50 || stalls[i] < 20 || stall_breaks[i] < 20
+          || stalls_credit[i] < 5 || stalls_lossy[i] < 5 || edge_kept[i] < 5
+          || edge_ended[i] < 5 || stalls_waited[i] < 3) begin
         total_errors++;
         $error("config %0d: too little traffic checked", i);
       end
-    end
-
-    // Two inputs that ask for a stall in the same cycle need two stored
-    // packets left open at once, which the small pools of the formal size
-    // seldom hold, so the wait is required over both sizes together.
-    if (stalls_waited[0] + stalls_waited[1] < 4) begin
-      total_errors++;
-      $error("too few stalls served after a wait");
     end
 
     if (total_errors == 0) $display("TEST PASSED");

@@ -23,7 +23,11 @@ module tb_cs_bm_ingress_checker
     output int   uncontended_o,
     output int   stalls_o,
     output int   stall_breaks_o,
-    output int   stalls_waited_o
+    output int   stalls_waited_o,
+    output int   stalls_credit_o,
+    output int   stalls_lossy_o,
+    output int   edge_kept_o,
+    output int   edge_ended_o
 );
 
   localparam int NI = CFG.num_input;
@@ -32,6 +36,8 @@ module tb_cs_bm_ingress_checker
   localparam int INIT_CYCLES = (CFG.free_delay > NI + 4) ? CFG.free_delay : NI + 4;
   localparam int MAX_CELLS = (CFG.max_len + CELL_BYTES - 1) / CELL_BYTES;
   localparam int STALL = CFG.stall_cycles;
+  localparam int NO_AIM = -100;
+  localparam int QUIET = 32'h7fff_ffff;
 
   typedef enum int {
     IN_IDLE,
@@ -40,15 +46,20 @@ module tb_cs_bm_ingress_checker
     IN_SKIP
   } in_state_e;
 
+  // A cell with an aim makes its sender wait for the cell's take, and then
+  // present the next cell aim cycles after the last one that still stops the
+  // stall count (take + STALL - 1).
   typedef struct {
     cs_bm_cell_t cell_in;
     int          presented;
+    int          aim;
   } sent_t;
 
   // A cell to send, and the cycles the sender then stays quiet
   typedef struct {
     cs_bm_cell_t cell_in;
     int          gap;
+    int          aim;
   } pending_t;
 
   typedef struct {
@@ -108,7 +119,6 @@ module tb_cs_bm_ingress_checker
   logic                                                    free_sbe;
   cs_bm_occ_t                                              occ;
   logic              [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0] xoff;
-  logic              [NUM_INPUT_MAX-1:0][NUM_PRIO_MAX-1:0] bench_xoff;
   logic                                                    free_ready;
   logic              [       ADDR_W-1:0]                   free_addr;
   logic                                                    free_take;
@@ -153,8 +163,7 @@ module tb_cs_bm_ingress_checker
       .credit_ret_valid_o(credit_ret_valid),
       .credit_ret_o      (credit_ret),
       .err_valid_o       (err_valid),
-      .err_o             (err),
-      .xoff_i            (bench_xoff)
+      .err_o             (err)
   );
 
   cs_bm_account #(
@@ -229,16 +238,16 @@ module tb_cs_bm_ingress_checker
   int           bad_percent;
   int           phase_left;
   int           open_percent;
-  int           xoff_mode;
+  bit           long_pauses;
   int           quiet_until      [NI];
-  bit           xoff_history     [int] [NI];
+  bit           force_send       [NI];
   int           stall_count      [NI];
   bit           stall_ask        [NI];
   int           took_at          [NI];
   int           asked_at         [NI];
+  int           ended_at         [NI];
   int           cut_taken_at;
   int           hold_at;
-  bit           xoff_on          [NI];
 
   function automatic bit chance(int unsigned percent);
     return $urandom_range(99) < percent;
@@ -360,35 +369,59 @@ module tb_cs_bm_ingress_checker
       // must not read
       cell_port = (kind == 10 && k > 0) ? $urandom_range(7) : port;
       cell_prio = (kind == 10 && k > 0) ? $urandom_range(7) : prio;
-      pending_cells[i].push_back('{make_cell(k == 0, eop, cell_port, cell_prio, length), 0});
+      pending_cells[i].push_back('{make_cell(k == 0, eop, cell_port, cell_prio, length), 0, NO_AIM
+                                 });
     end
+    // The pause ends a few cycles either side of the boundary, or anywhere
     if (kind == 11) begin
-      pending_cells[i][$].gap = (xoff_mode == 3) ? $urandom_range(2 * STALL, 4 * STALL + 12) :
-          $urandom_range(STALL / 2, 3 * STALL + 12);
+      if (chance(50)) pending_cells[i][$].aim = $urandom_range(0, 4) - 2;
+      else if (long_pauses) pending_cells[i][$].gap = $urandom_range(2 * STALL, 4 * STALL + 12);
+      else pending_cells[i][$].gap = $urandom_range(STALL / 2, 3 * STALL + 12);
     end
     // A stray cell without sop, also behind a sop that is rejected for its
     // length or index, where the input still skips to the next sop
     if (kind == 7 || (kind inside {[1 : 3]} && chance(50))) begin
-      pending_cells[i].push_back('{make_cell(0, chance(50), port, prio, length), 0});
+      pending_cells[i].push_back('{make_cell(0, chance(50), port, prio, length), 0, NO_AIM});
     end
     // The eop of the next packet arrives with its sop: a cut at the sop
     if (kind == 8) begin
       length = $urandom_range(CELL_BYTES + 1, CFG.max_len);
-      pending_cells[i].push_back('{make_cell(1, 1, port, prio, length), 0});
+      pending_cells[i].push_back('{make_cell(1, 1, port, prio, length), 0, NO_AIM});
     end
+  endtask
+
+  // Another input presents a sop cut at once in the given cycle, so that it
+  // is taken in the last cycle of a stall count and the release after it
+  // makes the stall wait a slot.
+  task automatic queue_cut_before(int i, int when);
+    int k;
+    int length;
+    k = (i + $urandom_range(1, NI - 1)) % NI;
+    if (pending_cells[k].size() == 0) queue_packet(k);
+    if (!pending_cells[k][0].cell_in.sop || force_send[k] || cycle >= when || quiet_until[k] > when)
+      return;
+    length = $urandom_range(CELL_BYTES + 1, CFG.max_len);
+    pending_cells[k].push_front(
+        '{make_cell(1, 1, $urandom_range(CFG.num_port - 1), $urandom_range(NQ - 1), length), 0,
+        NO_AIM});
+    quiet_until[k] = when;
+    force_send[k]  = 1'b1;
   endtask
 
   task automatic drive_senders();
     for (int i = 0; i < NI; i++) begin
       cell_valid[i] = 1'b0;
       if (pending_cells[i].size() == 0) queue_packet(i);
-      if (credits[i] > 0 && cycle >= quiet_until[i] && chance(send_percent[i])) begin
+      if (credits[i] > 0 && cycle >= quiet_until[i] && (force_send[i] || chance(
+              send_percent[i]
+          ))) begin
         pending_t next;
         next = pending_cells[i].pop_front();
         cell_valid[i] = 1'b1;
         cell_in[i] = next.cell_in;
-        quiet_until[i] = cycle + next.gap;
-        sent[i].push_back('{cell_in: cell_in[i], presented: cycle});
+        quiet_until[i] = (next.aim == NO_AIM) ? cycle + next.gap : QUIET;
+        force_send[i] = 1'b0;
+        sent[i].push_back('{cell_in: cell_in[i], presented: cycle, aim: next.aim});
         credits[i]--;
       end
     end
@@ -663,6 +696,18 @@ module tb_cs_bm_ingress_checker
     cells_o++;
     take_cycle = cycle - 3;
     took_at[i] = take_cycle;
+    if (ended_at[i] >= 0) begin
+      if (s.presented == ended_at[i]) edge_ended_o++;
+      ended_at[i] = -1;
+    end
+
+    // The sender of an aimed cell goes on around the stall boundary, which
+    // is known once the cell is taken
+    if (s.aim != NO_AIM) begin
+      quiet_until[i] = take_cycle + STALL - 1 + s.aim;
+      force_send[i]  = 1'b1;
+      if (NI > 1 && chance(30)) queue_cut_before(i, take_cycle + STALL - 1);
+    end
     if (s.cell_in.sop && s.cell_in.eop && int'(s.cell_in.length) > CELL_BYTES) begin
       cut_taken_at = take_cycle;
     end
@@ -865,31 +910,37 @@ module tb_cs_bm_ingress_checker
     model[i].state = IN_SKIP;
     model[i].skip_credit = 1;
     if (asked_at[i] < cycle - 3) stalls_waited_o++;
+    if (conf.credit_mode[i]) stalls_credit_o++;
+    else if (!conf.lossless[i][model[i].prio]) stalls_lossy_o++;
+    ended_at[i]    = asked_at[i] - 1;
     stall_ask[i]   = 0;
     stall_count[i] = 0;
     stalls_o++;
     malformed_o++;
   endtask
 
-  // Stalled: inside a stored packet, no take of the input in this slot or
-  // the two before it, and XOFF on one of its lossless priorities
+  // Counted: inside a stored packet, as the cells taken up to this slot
+  // leave it, with no cell of the input queued at the start of the slot. A
+  // cell presented in the slot before is queued. A take starts again.
   task automatic stall_count_model(int slot, int fired);
     for (int i = 0; i < NI; i++) begin
       bit open;
-      bit stalled;
+      bit empty;
       if (i == fired || stall_ask[i]) continue;
-      open = (model[i].state == IN_STORED) && (model[i].stored < model[i].cells);
-      stalled = open && (took_at[i] < slot - 2) && xoff_history.exists(slot) &&
-          xoff_history[slot][i];
-      if (stalled) begin
+      if (took_at[i] == slot) begin
+        if (stall_count[i] >= STALL / 2) stall_breaks_o++;
+        if (stall_count[i] == STALL - 1) edge_kept_o++;
+        stall_count[i] = 0;
+        continue;
+      end
+      open  = (model[i].state == IN_STORED) && (model[i].stored < model[i].cells);
+      empty = (sent[i].size() == 0) || (sent[i][0].presented >= slot);
+      if (open && empty) begin
         stall_count[i]++;
         if (stall_count[i] == STALL) begin
           stall_ask[i] = 1;
           asked_at[i]  = slot + 1;
         end
-      end else begin
-        if (stall_count[i] >= STALL / 2) stall_breaks_o++;
-        stall_count[i] = 0;
       end
     end
   endtask
@@ -958,9 +1009,11 @@ module tb_cs_bm_ingress_checker
     for (int i = 0; i < NI; i++) begin
       stall_count[i] = 0;
       stall_ask[i]   = 0;
+      ended_at[i]    = -1;
       if (hard) begin
         took_at[i] = -10;
         quiet_until[i] = 0;
+        force_send[i] = 1'b0;
       end
     end
     if (hard) cut_taken_at = -10;
@@ -970,25 +1023,6 @@ module tb_cs_bm_ingress_checker
     in_use_since.delete();
     if (hard) freed_at.delete();
     queued.delete();
-  endtask
-
-  // XOFF as the accounting would raise it: on the lossless priorities of PFC
-  // inputs, steady for a phase or turning on and off, alone or all together
-  // as a full pool would, so that several inputs ask for a stall at once
-  task automatic drive_xoff();
-    bit all_on;
-    bench_xoff = '0;
-    all_on = chance(2) ? !xoff_on[0] : xoff_on[0];
-    for (int i = 0; i < NI; i++) begin
-      if (xoff_mode == 2 && chance(3)) xoff_on[i] = !xoff_on[i];
-      if (xoff_mode == 3) xoff_on[i] = all_on;
-      if (xoff_mode == 0) xoff_on[i] = 0;
-      for (int p = 0; p < NQ; p++) begin
-        bench_xoff[i][p] = xoff_on[i] && conf.lossless[i][p] && !conf.credit_mode[i];
-      end
-      xoff_history[cycle][i] = (bench_xoff[i] != '0);
-    end
-    if (xoff_history.exists(cycle - 8)) xoff_history.delete(cycle - 8);
   endtask
 
   task automatic step();
@@ -1006,10 +1040,9 @@ module tb_cs_bm_ingress_checker
       free_percent = $urandom_range(20, 100);
       bad_percent  = chance(40) ? $urandom_range(5, 40) : 0;
       open_percent = chance(50) ? (chance(30) ? 90 : $urandom_range(5, 30)) : 0;
-      xoff_mode    = $urandom_range(3);
-      // XOFF that rises for every input at once meets packets left open
-      if (xoff_mode == 3) open_percent = 90;
-      foreach (xoff_on[i]) xoff_on[i] = (xoff_mode == 1) && chance(70);
+      // Every input leaves packets open for long, so that stalls meet
+      long_pauses  = chance(25);
+      if (long_pauses) open_percent = 90;
     end
     phase_left--;
 
@@ -1039,7 +1072,6 @@ module tb_cs_bm_ingress_checker
     for (int i = 0; i < NI; i++) enable_history[cycle][i] = input_enable[i];
     if (enable_history.exists(cycle - 8)) enable_history.delete(cycle - 8);
 
-    drive_xoff();
     if (!soft_reset) drive_free();
     drive_senders();
     // Credits pulsed in this cycle can be spent from the next one
@@ -1065,11 +1097,13 @@ module tb_cs_bm_ingress_checker
     stalls_o = 0;
     stalls_waited_o = 0;
     stall_breaks_o = 0;
+    stalls_credit_o = 0;
+    stalls_lossy_o = 0;
+    edge_kept_o = 0;
+    edge_ended_o = 0;
     hold_at = -10;
-    xoff_mode = 0;
+    long_pauses = 0;
     open_percent = 0;
-    bench_xoff = '0;
-    foreach (xoff_on[i]) xoff_on[i] = 0;
     cycle = 0;
     cell_valid = '0;
     cell_in = '0;
@@ -1096,8 +1130,6 @@ module tb_cs_bm_ingress_checker
         init_left = INIT_CYCLES;
         soft_reset_at = -10;
         clear_model(1);
-        bench_xoff = '0;
-        for (int i = 0; i < NI; i++) xoff_history[cycle][i] = 0;
         next_model_cycle = cycle + 1;
         random_conf();
         for (int i = 0; i < NI; i++) enable_history[cycle][i] = input_enable[i];
@@ -1110,11 +1142,7 @@ module tb_cs_bm_ingress_checker
           cell_valid = '0;
           free_valid = 1'b0;
           soft_reset = 1'b0;
-          bench_xoff = '0;
-          for (int i = 0; i < NI; i++) begin
-            enable_history[cycle][i] = input_enable[i];
-            xoff_history[cycle][i]   = 0;
-          end
+          for (int i = 0; i < NI; i++) enable_history[cycle][i] = input_enable[i];
         end
       end
     end
