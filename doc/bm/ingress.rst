@@ -19,7 +19,7 @@ address, takes a new one from the free list in the same cycle, and writes
 its link word {address, new address}, so the link of every cell is written
 as the cell arrives and no later write is needed.
 
-A stored packet whose sender stops sending while the input is in XOFF is
+A stored packet whose sender stops sending for ``stall_cycles`` cycles is
 ended by the ingress itself, with a stall operation that takes a slot of
 stage 0 and runs down stages 1 and 2 without a cell (see "Stall
 operations").
@@ -49,8 +49,6 @@ Port                     Dir   Meaning
 ``op_admit_o``,          out   Stage 2: an admission, or a release of a cut
 ``op_release_o``               packet's cells.
 ``decision_i``           in    The accounting's decision in stage 2.
-``xoff_i``               in    The accounting's XOFF state per input and
-                               priority, for the stall counters.
 ``link_wr_valid_o``,     out   Cell link write: address and next address.
 ``link_wr_o``
 ``append_valid_o``,      out   A packet joins queue {port, priority}.
@@ -227,27 +225,30 @@ Stall operations
 ~~~~~~~~~~~~~~~~
 
 A stored packet normally ends with a cell of its own input. If the sender
-stops inside the packet while the packet's own reservation holds the input
-in XOFF, a partner that obeys PFC never sends that cell, so the ingress ends
-the packet itself as the interface chapter lays down. ``cs_bm_ingress_stall``
-keeps a counter per input, which advances in every cycle in which the input
-is stalled:
+stops inside the packet, the packet keeps its reservation, and on a PFC
+input that reservation can hold the input, or through the pool every input,
+in XOFF. The ingress therefore ends the packet itself as the interface
+chapter lays down, on every input whatever its mode, priority and XOFF
+state. ``cs_bm_ingress_stall`` keeps a counter per input. A take of the
+input clears it, and it advances in every other cycle in which the input's
+cell queue is empty (``empty_o`` of ``cs_bm_ingress_arb``, the registered
+state, so a cell presented in cycle *c* counts as queued from *c* + 1). It
+stops at ``stall_cycles``.
 
-* the input is in ``PH_PACKET`` of a stored packet with cells still to come
-  (seen below cells);
-* no cell or stall operation of the input is in stage 1 or stage 2, so its
-  state is settled;
-* stage 0 takes no cell of the input;
-* ``xoff_i`` is set for one of its priorities.
+When the counter steps to ``stall_cycles``, the input asks for a stall
+operation if it is in ``PH_PACKET`` of a stored packet with cells still to
+come (seen below cells), and keeps asking until it is served. The packet
+state is read as it stands, without a look at stages 1 and 2. The last take
+of the input lies ``stall_cycles`` cycles back, so its cell has long left
+stage 2, and an assertion checks this. Only a take can bring an input into
+a stored packet, and a take clears the counter, so a counter that stopped
+at ``stall_cycles`` outside a packet never asks.
 
-Any other cycle clears the counter. ``xoff_i`` is the accounting's registered
-XOFF state, which only the lossless priorities of PFC inputs can reach, so a
-credit input never stalls. When the counter reaches ``stall_cycles`` the
-input asks for a stall operation and keeps asking until it is served. While
-any input asks, the arbiter takes no cell (``hold_i`` of
-``cs_bm_ingress_arb``), so no later cell of the input can pass its stall.
-One input is served per cycle, the lowest first. The stall operation runs in
-the slot that the hold leaves empty:
+While any input asks, the arbiter takes no cell (``hold_i`` of
+``cs_bm_ingress_arb``), so no later cell of the input can pass its stall,
+even when its stall waits behind others. One input is served per cycle, the
+lowest first. The stall operation runs in the slot that the hold leaves
+empty:
 
 ========  =====================================================================
 Cycle     Step
@@ -267,19 +268,31 @@ Cycle     Step
 ========  =====================================================================
 
 The first cell of the input taken after the stall finds ``PH_SKIP``: a cell
-without sop is discarded silently, and a sop starts the next packet.
+without sop is discarded silently, with a credit return on a credit input,
+and a sop starts the next packet. The sop is decided with the stall's
+release counted, since the accounting forwards it as it does the release of
+a cut.
 
-For the timing, let *E* be the cycle of the ``enq_rsp`` of the input's last
-cell, the first cycle in which its state is settled. If XOFF is already set
-then, the counter runs from *E*, the input asks from *E* + ``stall_cycles``,
-and if it is served at once the append comes in *E* + ``stall_cycles`` + 3.
-If XOFF rises later, in cycle *X*, the count starts in *X*, which is also the
-cycle of the first ``pfc_tx`` with XOFF when the channel is ready. Each input
-served ahead of it adds a cycle, and so does a sop cut at once in stage 1
-(see "Hazards"). For example, at the formal size, with ``stall_cycles`` = 8
-and both inputs asking together behind such a sop, the second append comes
-in *X* + 13. At 8 inputs that all ask in the same cycle, the last one comes
-``stall_cycles`` + 11 cycles after the later of *E* and *X*.
+For the timing, let *T* be the cycle in which the input's last cell is
+taken, and *E* = *T* + 3 the cycle of its ``enq_rsp``. With the queue empty
+from then on, the counter counts *T* + 1 to *T* + ``stall_cycles``, which
+is *X* = *E* + ``stall_cycles`` - 3. The input asks in *F* = *X* + 1 and,
+when served at once, the release reaches the accounting's counters and the
+append comes in *F* + 3 = *E* + ``stall_cycles`` + 1. A cell presented in
+*X* - 1 or earlier is queued by *X*, stops the counter and is handled as
+usual. A cell presented in *X* or later is queued from *F* at the earliest,
+where the hold keeps it, so it is taken in *F* + 1 or later, reaches stage 1
+after the stall operation has left ``PH_SKIP`` there, and is discarded up to
+the next sop.
+
+For example, at the formal size (``stall_cycles`` = 8), say the last cell
+is taken in cycle 100 and answered in 103. The counter counts cycles 101 to
+108. A cell presented in 107 is kept, and one presented in 108 is
+discarded. The stall operation is served in 109 and the append comes in
+112. Each input served ahead of it adds a cycle, and so does a sop cut at
+once in stage 1 (see "Hazards"). With ``num_input`` - 1 inputs ahead and
+such a sop, the append comes in *E* + ``stall_cycles`` + ``num_input`` + 1,
+seven cycles inside the interface's limit.
 
 Events, errors and credit returns
 ---------------------------------
@@ -359,11 +372,16 @@ The RTL asserts that:
   ``in_depth`` once granted;
 * no address is taken from an empty free list;
 * the release of a sop cut at once finds stage 2 empty;
-* no cell is taken while an input asks for a stall operation, at most one
-  input is served per cycle, a counter never passes ``stall_cycles``, an input
-  asks exactly at the limit and is served within ``num_input`` cycles;
-* a stall operation is only for an input inside a settled stored packet, its
-  slot holds no cell in any stage and no release of a cut sop, and it gives
+* a counter restarts at every take of its input and at a soft reset,
+  advances in every cycle with the queue empty, stands still with a cell
+  queued, and never passes ``stall_cycles``;
+* an input asks only at the limit and inside a stored packet, keeps asking
+  until it is served, and is served within ``num_input`` cycles;
+* no cell is taken while an input asks, at most one input is served per
+  cycle, and it is the lowest that asks;
+* a stall operation is only for an input inside a stored packet with none of
+  its cells in stages 1 and 2, its slot holds no cell in any stage and no
+  release of a cut sop, it leaves the input in ``PH_SKIP``, and it gives
   its release and a bad append, with no answer, link write, free-list take or
   credit return.
 
@@ -388,17 +406,24 @@ sops cut at once, lengths and indexes out of range (half of them followed
 by a stray cell without sop, which must be skipped silently), sparse phases
 and phases at full rate. A hard reset comes in mid-traffic.
 
-The bench also drives ``xoff_i`` itself on the lossless priorities of PFC
-inputs: off, steady, turning on and off per input, or rising and falling for
-every input at once as a full pool would. Its senders stop inside a packet
-for about the stall limit (8 at the formal size, 20 at the four-input size).
-The model runs the stall counters three cycles behind the design, from the
-answers. It checks every stall that ends a packet (the append, the release,
-the event and the error, the slot held, and that no cell is answered in it),
-and counts the stalls served after a wait behind another input or a sop cut
-at once, and the counts broken off after half the limit by a take or by XOFF
-falling. A seed gives some 200 stalls at each size, some 15 of them after a
-wait at four inputs, and about twice as many counts broken off.
+Its senders also stop inside a packet. Half of these pauses last about the
+stall limit (8 at the formal size, 20 at the four-input size), and in some
+phases every input pauses for two to four times the limit at once. The other
+half are aimed at the boundary: the sender waits for the take of its last
+cell and presents the next one from two cycles before the last cell that
+still stops the counter to two cycles after it. Now and then another input
+presents a sop cut at once so that it is taken in the last counted cycle,
+and the stall waits a slot behind its release. The model runs the stall
+counters three cycles behind the design, from the answers, with the queue
+state taken from the cells presented and answered. It checks every stall
+that ends a packet (the append, the release, the event and the error, the
+slot held, and that no cell is answered in it), and the cells after it are
+checked against ``PH_SKIP`` with credit returns like any other. A seed gives
+some 700 stalls at the formal size and 950 at four inputs, a tenth to a
+third of them on credit inputs and a third to a half on lossy priorities of
+PFC inputs, 10 to 25 served after a wait, about 100 counts stopped by a cell
+presented one cycle before the boundary and about 100 cells presented at the
+boundary and discarded. The bench requires a few of each at each size.
 
 Synthesis
 ---------

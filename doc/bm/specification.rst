@@ -66,7 +66,7 @@ Unit                Job
 ==================  ======================================================================
 cs_bm_ingress       Cell queues of the inputs with their credits, round robin among the
                     inputs, the packet state of each input, the malformed-sequence checks,
-                    the stall limit of a packet left open in XOFF, and ``enq_rsp``
+                    the stall limit of a packet left open, and ``enq_rsp``
 cs_bm_account       Occupancy counters, the admission decision at sop, releases at
                     ``deq``, and the XOFF state of every input and priority
 cs_bm_freelist      Never-used addresses from a counter, the FIFO of freed addresses, the
@@ -249,12 +249,13 @@ Every taken cell gets its ``enq_rsp``, so nothing is lost silently at the
 inputs. Malformed sequences are dropped before admission where possible, and
 an admitted packet that is cut short or runs long leaves as a packet marked
 ``bad`` with the rest of its reservation released, so every address comes
-back. A stored packet that its sender leaves open while its input is in
-XOFF ends the same way after ``stall_cycles`` cycles without a cell, so that
-its own reservation cannot keep a partner that obeys PFC paused for ever. A single-bit RAM error is corrected and counted. A double-bit error in
-a link word freezes its queue: the packet on the port ends at once with
-``eop`` and ``bad``, the port goes on with its other queues, and the cells
-left in the broken chain are counted as lost. A double-bit error in the free
+back. A stored packet that its sender leaves open ends the same way once
+its input has had no cell for ``stall_cycles`` cycles, on every input, so
+that no reservation is held for ever and none can keep a partner that obeys
+PFC paused. A single-bit RAM error is corrected and counted. A double-bit
+error in a link word freezes its queue: the packet on the port ends at once
+with ``eop`` and ``bad``, the port goes on with its other queues, and the
+cells left in the broken chain are counted as lost. A double-bit error in the free
 FIFO drops that address. Errors go into a 16-entry log with an interrupt.
 
 Reset and soft reset
