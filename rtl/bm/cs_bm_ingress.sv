@@ -196,7 +196,10 @@ module cs_bm_ingress
   outcome_t                       dropped_outcome;
   next_t                          stored_next;
   next_t                          dropped_next;
+  // The phase is read from next1, and start and advance from stored_next.
+  /* verilator lint_off UNUSEDSIGNAL */
   next_t                          next1;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                           packet_stored1;
 
   assign in1 = input_index(stage1_input_q);
@@ -446,14 +449,18 @@ module cs_bm_ingress
       end
     end
 
+    // The packet fields and the cells seen follow the outcome for a stored
+    // packet, so that the decision on a sop in stage 2 does not reach their
+    // enables. Nothing reads them inside a dropped packet, and the next sop
+    // writes them again.
     always_ff @(posedge clk_i) begin
-      if (stage1_here && next1.start) begin
+      if (stage1_here && stored_next.start) begin
         packet_port_q[i] <= cell1.port;
         packet_prio_q[i] <= cell1.prio;
         packet_length_q[i] <= cell1.length;
         packet_cells_q[i] <= cells1;
         seen_q[i] <= CELLS_W'(1);
-      end else if (stage1_here && next1.advance) begin
+      end else if (stage1_here && stored_next.advance) begin
         seen_q[i] <= position1;
       end
       if (admitted && stage2_here) begin
