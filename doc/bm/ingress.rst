@@ -139,7 +139,10 @@ for a stored packet and for a dropped one, and stage 2 picks one by the
 stored bit. The stored bit is always known there, because the packet's sop
 passed stage 2 at least a cycle before. Only the update of the phase in
 stage 1 needs the decision in the same cycle, and it takes it late, as the
-select of the next phase, when the sop is in stage 2 right then.
+select of the next phase, when the sop is in stage 2 right then. The
+packet's fields and the cells seen are written as for a stored packet
+either way, so that the late decision reaches only the phase. Inside a
+dropped packet nothing reads them, and the next sop writes them again.
 
 The cell outcomes are the interface's table. In terms of the phases:
 
@@ -444,7 +447,7 @@ and so on), the units have:
 Unit               Slack (ps)  Cells   Flops  Macros  Area (um2)
 =================  ==========  ======  =====  ======  ===========
 cs_bm_account      +79.6       22,578  3,361  0       3,538
-cs_bm_ingress      +183.3      6,690   1,658  0       972
+cs_bm_ingress      +197.9      6,644   1,656  0       968
 cs_bm_freelist     +820.2      2,342   409    64      17,939
 =================  ==========  ======  =====  ======  ===========
 
