@@ -19,6 +19,11 @@ address, takes a new one from the free list in the same cycle, and writes
 its link word {address, new address}, so the link of every cell is written
 as the cell arrives and no later write is needed.
 
+A stored packet whose sender stops sending for ``stall_cycles`` cycles is
+ended by the ingress itself, with a stall operation that takes a slot of
+stage 0 and runs down stages 1 and 2 without a cell (see "Stall
+operations").
+
 Ports
 -----
 
@@ -134,7 +139,10 @@ for a stored packet and for a dropped one, and stage 2 picks one by the
 stored bit. The stored bit is always known there, because the packet's sop
 passed stage 2 at least a cycle before. Only the update of the phase in
 stage 1 needs the decision in the same cycle, and it takes it late, as the
-select of the next phase, when the sop is in stage 2 right then.
+select of the next phase, when the sop is in stage 2 right then. The
+packet's fields and the cells seen are written as for a stored packet
+either way, so that the late decision reaches only the phase. Inside a
+dropped packet nothing reads them, and the next sop writes them again.
 
 The cell outcomes are the interface's table. In terms of the phases:
 
@@ -152,7 +160,8 @@ The cell outcomes are the interface's table. In terms of the phases:
   ends it as overlong (``MAL_LONG``, then ``PH_SKIP``), and a sop ends it
   (``MAL_SOP_INSIDE``, the sop discarded, then ``PH_SKIP``). Each of these
   appends the stored cells as a bad packet, and a cut or a sop also
-  releases the cells not stored.
+  releases the cells not stored. A stall operation ends the packet in the
+  same way as a sop, without a cell (``MAL_STALL``, then ``PH_SKIP``).
 * In ``PH_PACKET`` of a packet dropped at admission, cells are discarded
   to the eop without a credit return, and a sop is ``MAL_SOP_INSIDE`` and
   leads to ``PH_SKIP``.
@@ -204,6 +213,9 @@ sop with eop that is longer than one cell, it takes nothing in the next
 cycle, and the release goes in the stage-2 slot that this leaves empty. The
 release happens only if the sop was admitted.
 
+A stall operation is a third kind of release, of the cells that a stalled
+packet did not store, and has a stage-2 slot of its own (below).
+
 The target of an operation goes to the accounting a cycle ahead: the
 cell's own priority for an admission, the packet's priority for a release,
 with the cells of a release. Stage 0 forms the target as it takes the cell,
@@ -212,10 +224,84 @@ cycle, and registers it, so the accounting reads its counters from flops.
 The cell taken in stage 0 also goes there two cycles ahead (``take_o``), so
 that the accounting can decode its admission checks early.
 
+Stall operations
+~~~~~~~~~~~~~~~~
+
+A stored packet normally ends with a cell of its own input. If the sender
+stops inside the packet, the packet keeps its reservation, and on a PFC
+input that reservation can hold the input, or through the pool every input,
+in XOFF. The ingress therefore ends the packet itself as the interface
+chapter lays down, on every input whatever its mode, priority and XOFF
+state. ``cs_bm_ingress_stall`` keeps a counter per input. A take of the
+input clears it, and it advances in every other cycle in which the input's
+cell queue is empty (``empty_o`` of ``cs_bm_ingress_arb``, the registered
+state, so a cell presented in cycle *c* counts as queued from *c* + 1). It
+stops at ``stall_cycles``.
+
+When the counter steps to ``stall_cycles``, the input asks for a stall
+operation if it is in ``PH_PACKET`` of a stored packet with cells still to
+come (seen below cells), and keeps asking until it is served. The packet
+state is read as it stands, without a look at stages 1 and 2. The last take
+of the input lies ``stall_cycles`` cycles back, so its cell has long left
+stage 2, and an assertion checks this. Only a take can bring an input into
+a stored packet, and a take clears the counter, so a counter that stopped
+at ``stall_cycles`` outside a packet never asks.
+
+While any input asks, the arbiter takes no cell (``hold_i`` of
+``cs_bm_ingress_arb``), so no later cell of the input can pass its stall,
+even when its stall waits behind others. One input is served per cycle, the
+lowest first. The stall operation runs in the slot that the hold leaves
+empty:
+
+========  =====================================================================
+Cycle     Step
+========  =====================================================================
+*F*       The stall unit serves the input. Stage 0 takes nothing and loads the
+          input and its packet's port, priority and length in place of a cell,
+          and the packet's priority as the target.
+*F* + 1   Stage 1: the outcome is ``MAL_STALL``. The cells seen are appended
+          as bad, ``cells - seen`` are released, and the input goes to
+          ``PH_SKIP`` with credit returns. The cells released go to the
+          accounting with the target.
+*F* + 2   Stage 2: the release goes to the accounting. No address is taken
+          and no link is written.
+*F* + 3   ``append``, ``in_event`` (``IEV_MALFORMED`` with ``MAL_STALL``) and
+          ``err`` (``BERR_MALFORMED``) are valid, with the packet's priority.
+          There is no ``enq_rsp`` and no credit return.
+========  =====================================================================
+
+The first cell of the input taken after the stall finds ``PH_SKIP``: a cell
+without sop is discarded silently, with a credit return on a credit input,
+and a sop starts the next packet. The sop is decided with the stall's
+release counted, since the accounting forwards it as it does the release of
+a cut.
+
+For the timing, let *T* be the cycle in which the input's last cell is
+taken, and *E* = *T* + 3 the cycle of its ``enq_rsp``. With the queue empty
+from then on, the counter counts *T* + 1 to *T* + ``stall_cycles``, which
+is *X* = *E* + ``stall_cycles`` - 3. The input asks in *F* = *X* + 1 and,
+when served at once, the release reaches the accounting's counters and the
+append comes in *F* + 3 = *E* + ``stall_cycles`` + 1. A cell presented in
+*X* - 1 or earlier is queued by *X*, stops the counter and is handled as
+usual. A cell presented in *X* or later is queued from *F* at the earliest,
+where the hold keeps it, so it is taken in *F* + 1 or later, reaches stage 1
+after the stall operation has left ``PH_SKIP`` there, and is discarded up to
+the next sop.
+
+For example, at the formal size (``stall_cycles`` = 8), say the last cell
+is taken in cycle 100 and answered in 103. The counter counts cycles 101 to
+108. A cell presented in 107 is kept, and one presented in 108 is
+discarded. The stall operation is served in 109 and the append comes in
+112. Each input served ahead of it adds a cycle, and so does a sop cut at
+once in stage 1 (see "Hazards"). With ``num_input`` - 1 inputs ahead and
+such a sop, the append comes in *E* + ``stall_cycles`` + ``num_input`` + 1,
+seven cycles inside the interface's limit.
+
 Events, errors and credit returns
 ---------------------------------
 
-Each cell gives at most one of each, registered with its answer:
+Each cell gives at most one of each, registered with its answer, and a stall
+operation gives its event and error in the cycle its answer would have:
 
 =========================  ===============================================================
 Output                     Given for
@@ -229,8 +315,8 @@ Output                     Given for
                            malformed event whatever the kind.
 ``err``                    ``BERR_HEADROOM`` and ``BERR_CREDIT`` for those decisions,
                            ``BERR_MALFORMED`` with its kind for every malformed event;
-                           ``where`` is the input, ``prio`` the cell's priority, ``addr``
-                           and ``count`` are zero.
+                           ``where`` is the input, ``prio`` the cell's priority (the
+                           packet's for a stall), ``addr`` and ``count`` are zero.
 ``credit_ret``             a discarded cell of a credit input, except a disabled drop, a
                            cell of a packet dropped at admission (a credit violation) and
                            a cell skipped after a soft reset. The priority is the one the
@@ -259,6 +345,16 @@ their cells, and the inputs restart in ``PH_SKIP``.
 **A reset in mid-traffic.** The queues, the credits and every state clear,
 and cells in flight are lost without an answer.
 
+**A stall next to a sop cut at once.** The release of a sop cut at once
+uses the stage-2 slot of the cycle after the sop's take. A stall operation
+started in that cycle would meet it in stage 2, so the stall unit waits one
+cycle while stage 1 holds such a sop (``block_i``). The hold stays on, and
+that cycle takes nothing anyway.
+
+**A stall and a soft reset.** The soft reset clears every counter and every
+request, and a stall operation in stage 1 or 2 is dropped like a cell, with
+no release, append, event or error.
+
 **The free list empty.** It cannot be while the pools add up and no word
 of the free FIFO has been lost, as the free list chapter shows, so the
 ingress takes an address without looking at ``free_ready_i``. The free list
@@ -278,7 +374,19 @@ The RTL asserts that:
   in the queue, owed, in flight and held by the sender add up to
   ``in_depth`` once granted;
 * no address is taken from an empty free list;
-* the release of a sop cut at once finds stage 2 empty.
+* the release of a sop cut at once finds stage 2 empty;
+* a counter restarts at every take of its input and at a soft reset,
+  advances in every cycle with the queue empty, stands still with a cell
+  queued, and never passes ``stall_cycles``;
+* an input asks only at the limit and inside a stored packet, keeps asking
+  until it is served, and is served within ``num_input`` cycles;
+* no cell is taken while an input asks, at most one input is served per
+  cycle, and it is the lowest that asks;
+* a stall operation is only for an input inside a stored packet with none of
+  its cells in stages 1 and 2, its slot holds no cell in any stage and no
+  release of a cut sop, it leaves the input in ``PH_SKIP``, and it gives
+  its release and a bad append, with no answer, link write, free-list take or
+  credit return.
 
 Verification
 ------------
@@ -301,6 +409,25 @@ sops cut at once, lengths and indexes out of range (half of them followed
 by a stray cell without sop, which must be skipped silently), sparse phases
 and phases at full rate. A hard reset comes in mid-traffic.
 
+Its senders also stop inside a packet. Half of these pauses last about the
+stall limit (8 at the formal size, 20 at the four-input size), and in some
+phases every input pauses for two to four times the limit at once. The other
+half are aimed at the boundary: the sender waits for the take of its last
+cell and presents the next one from two cycles before the last cell that
+still stops the counter to two cycles after it. Now and then another input
+presents a sop cut at once so that it is taken in the last counted cycle,
+and the stall waits a slot behind its release. The model runs the stall
+counters three cycles behind the design, from the answers, with the queue
+state taken from the cells presented and answered. It checks every stall
+that ends a packet (the append, the release, the event and the error, the
+slot held, and that no cell is answered in it), and the cells after it are
+checked against ``PH_SKIP`` with credit returns like any other. A seed gives
+some 700 stalls at the formal size and 950 at four inputs, a tenth to a
+third of them on credit inputs and a third to a half on lossy priorities of
+PFC inputs, 10 to 25 served after a wait, about 100 counts stopped by a cell
+presented one cycle before the boundary and about 100 cells presented at the
+boundary and discarded. The bench requires a few of each at each size.
+
 Synthesis
 ---------
 
@@ -320,7 +447,7 @@ and so on), the units have:
 Unit               Slack (ps)  Cells   Flops  Macros  Area (um2)
 =================  ==========  ======  =====  ======  ===========
 cs_bm_account      +79.6       22,578  3,361  0       3,538
-cs_bm_ingress      +166.1      5,963   1,549  0       865
+cs_bm_ingress      +197.9      6,644   1,656  0       968
 cs_bm_freelist     +820.2      2,342   409    64      17,939
 =================  ==========  ======  =====  ======  ===========
 

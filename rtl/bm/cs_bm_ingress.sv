@@ -5,7 +5,10 @@
 // the append and the events are registered. Stage 1 does not wait for the
 // decision on a packet's sop: it prepares the outcome of a cell for a stored
 // and for a dropped packet, and stage 2 picks one. The queues and the arbiter
-// of stage 0 are in cs_bm_ingress_arb.
+// of stage 0 are in cs_bm_ingress_arb. A stored packet whose input sends no
+// cell for stall_cycles cycles is ended by a stall operation, which takes a
+// slot of stage 0 and runs down stages 1 and 2 without a cell
+// (cs_bm_ingress_stall).
 module cs_bm_ingress
   import cs_bm_pkg::*;
   import cs_bm_ingress_pkg::*;
@@ -103,6 +106,14 @@ module cs_bm_ingress
   logic                           loaded_q;
   cell_fields_t                   head_fields;
   logic         [    CELLS_W-1:0] head_cells;
+  logic                           stall_hold;
+  logic                           stall_fire;
+  logic         [    INPUT_W-1:0] stall_input;
+  cell_fields_t                   stall_fields;
+  logic                           stage1_stall_q;
+  logic         [  NUM_INPUT-1:0] open_packet;
+  logic         [  NUM_INPUT-1:0] queue_empty;
+  logic                           stall_block;
 
   cs_bm_ingress_arb #(
       .CFG   (CFG),
@@ -113,12 +124,14 @@ module cs_bm_ingress
       .soft_reset_i (soft_reset_i),
       .init_done_i  (init_done_i),
       .loaded_i     (loaded_q),
+      .hold_i       (stall_hold),
       .cell_valid_i (cell_valid_i),
       .cell_i       (cell_i),
       .cell_credit_o(cell_credit_o),
       .take_o       (take),
       .winner_o     (winner),
-      .head_o       (head)
+      .head_o       (head),
+      .empty_o      (queue_empty)
   );
 
   assign winner_idx = input_index(winner);
@@ -148,6 +161,9 @@ module cs_bm_ingress
       stage1_input_q <= winner;
       stage1_cell_q  <= head_fields;
       stage1_cells_q <= head_cells;
+    end else if (stall_fire) begin
+      stage1_input_q <= stall_input;
+      stage1_cell_q  <= stall_fields;
     end
   end
 
@@ -180,7 +196,10 @@ module cs_bm_ingress
   outcome_t                       dropped_outcome;
   next_t                          stored_next;
   next_t                          dropped_next;
+  // The phase is read from next1, and start and advance from stored_next.
+  /* verilator lint_off UNUSEDSIGNAL */
   next_t                          next1;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                           packet_stored1;
 
   assign in1 = input_index(stage1_input_q);
@@ -222,6 +241,12 @@ module cs_bm_ingress
         dropped_next = stored_next;
       end
     endcase
+
+    if (stage1_stall_q) begin
+      stalled_stored(packet_cells1, seen1, stored_outcome, stored_next);
+      dropped_outcome = stored_outcome;
+      dropped_next = stored_next;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -237,11 +262,12 @@ module cs_bm_ingress
   logic                       admitted;
   logic                       stored2;
   logic                       follow_q;
+  logic                       stage2_stall_q;
 
   assign in2 = input_index(stage2_q.input_idx);
   assign outcome2 = (stage2_q.depends && !stored_q[in2]) ? stage2_q.dropped_outcome :
       stage2_q.stored_outcome;
-  assign live2 = stage2_valid_q && !stage2_q.flush && !soft_reset_i;
+  assign live2 = (stage2_valid_q || stage2_stall_q) && !stage2_q.flush && !soft_reset_i;
   assign admit_op = live2 && (outcome2.action == ACT_ADMIT);
   assign admitted = admit_op && decision_i.admit;
   assign stored2 = live2 && ((outcome2.action == ACT_STORE) || admitted);
@@ -264,7 +290,7 @@ module cs_bm_ingress
   logic [INPUT_W-1:0] target_input_q;
   logic [ PRIO_W-1:0] target_prio_q;
 
-  assign same_as_stage1 = stage1_valid_q && (in1 == winner_idx);
+  assign same_as_stage1 = (stage1_valid_q || stage1_stall_q) && (in1 == winner_idx);
 
   // Input state as it stands, and as stage 1 writes it in this cycle
   assign winner_inside_now = (phase_q[winner_idx] == PH_PACKET)
@@ -304,6 +330,9 @@ module cs_bm_ingress
     if (take) begin
       target_input_q <= winner;
       target_prio_q  <= target_prio_next;
+    end else if (stall_fire) begin
+      target_input_q <= stall_input;
+      target_prio_q  <= stall_fields.prio;
     end else begin
       target_input_q <= stage1_input_q;
       target_prio_q  <= cell1.prio;
@@ -323,7 +352,8 @@ module cs_bm_ingress
       && outcome2.release_rest));
   // The release of a cut sop follows it in the empty slot after it, and its
   // cells go out with the target, a cycle ahead of the operation.
-  assign release_cells_o = stage1_valid_q ? stored_outcome.release_cells : outcome2.release_cells;
+  assign release_cells_o = (stage1_valid_q || stage1_stall_q) ? stored_outcome.release_cells :
+      outcome2.release_cells;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,6 +362,14 @@ module cs_bm_ingress
     end else begin
       stage2_valid_q <= stage1_valid_q;
       follow_q <= admitted && outcome2.release_rest;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage2_stall_q <= 1'b0;
+    end else begin
+      stage2_stall_q <= stage1_stall_q;
     end
   end
 
@@ -375,12 +413,21 @@ module cs_bm_ingress
     end
   end
 
+  logic [NUM_INPUT-1:0] settled;
+
   for (genvar i = 0; i < NUM_INPUT; i++) begin : g_state
     logic stage1_here;
     logic stage2_here;
 
-    assign stage1_here = stage1_valid_q && (in1 == INPUT_IDX_W'(i));
+    assign stage1_here = (stage1_valid_q || stage1_stall_q) && (in1 == INPUT_IDX_W'(i));
     assign stage2_here = (in2 == INPUT_IDX_W'(i));
+
+    // The packet state is read as it stands. A stall asks stall_cycles
+    // cycles after the input's last take, when no operation of the input is
+    // left in stages 1 and 2, and the assertions check that.
+    assign open_packet[i] = (phase_q[i] == PH_PACKET) && stored_q[i]
+        && (seen_q[i] < packet_cells_q[i]);
+    assign settled[i] = !stage1_here && !((stage2_valid_q || stage2_stall_q) && stage2_here);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -402,14 +449,18 @@ module cs_bm_ingress
       end
     end
 
+    // The packet fields and the cells seen follow the outcome for a stored
+    // packet, so that the decision on a sop in stage 2 does not reach their
+    // enables. Nothing reads them inside a dropped packet, and the next sop
+    // writes them again.
     always_ff @(posedge clk_i) begin
-      if (stage1_here && next1.start) begin
+      if (stage1_here && stored_next.start) begin
         packet_port_q[i] <= cell1.port;
         packet_prio_q[i] <= cell1.prio;
         packet_length_q[i] <= cell1.length;
         packet_cells_q[i] <= cells1;
         seen_q[i] <= CELLS_W'(1);
-      end else if (stage1_here && next1.advance) begin
+      end else if (stage1_here && stored_next.advance) begin
         seen_q[i] <= position1;
       end
       if (admitted && stage2_here) begin
@@ -418,6 +469,48 @@ module cs_bm_ingress
       if ((stored2 && stage2_here) || (load_take && (load_count_q == LOAD_W'(i)))) begin
         ahead_q[i] <= free_addr_i;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stall operations
+  // ---------------------------------------------------------------------------
+
+  logic [INPUT_IDX_W-1:0] stall_idx;
+
+  // The release of a sop cut at once owns the stage-2 slot behind it.
+  assign stall_block = stage1_valid_q && stage1_cell_q.sop && stage1_cell_q.eop
+      && (stage1_cells_q > CELLS_W'(1));
+
+  cs_bm_ingress_stall #(
+      .CFG(CFG)
+  ) u_stall (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .soft_reset_i(soft_reset_i),
+      .take_i      (take),
+      .winner_i    (winner),
+      .empty_i     (queue_empty),
+      .open_i      (open_packet),
+      .block_i     (stall_block),
+      .hold_o      (stall_hold),
+      .fire_o      (stall_fire),
+      .fire_input_o(stall_input)
+  );
+
+  // A stall operation carries its packet's fields in place of a cell.
+  assign stall_idx = input_index(stall_input);
+  assign stall_fields.sop = 1'b0;
+  assign stall_fields.eop = 1'b0;
+  assign stall_fields.prio = packet_prio_q[stall_idx];
+  assign stall_fields.port = packet_port_q[stall_idx];
+  assign stall_fields.length = packet_length_q[stall_idx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage1_stall_q <= 1'b0;
+    end else begin
+      stage1_stall_q <= stall_fire;
     end
   end
 
@@ -551,6 +644,29 @@ module cs_bm_ingress
   follow_slot_free_a :
   assert property (follow_q |-> !stage2_valid_q)
   else $error("release of a cut sop met a cell in stage 2");
+
+  stall_slot_free_a :
+  assert property (stall_fire |-> !take ##1 !stage1_valid_q ##1 !stage2_valid_q && !follow_q)
+  else $error("stall operation met a cell or a release in its slot");
+
+  stall_open_a :
+  assert property (stall_fire |-> open_packet[stall_idx] && settled[stall_idx])
+  else $error("stall operation for input %0d outside a settled stored packet", stall_idx);
+
+  // A cell of the input taken from the cycle after the stall operation on
+  // reaches stage 1 once this phase is in place.
+  stall_skips_a :
+  assert property (stage1_stall_q && !soft_reset_i |=> phase_q[$past(in1)] == PH_SKIP)
+  else $error("stall operation left its input outside PH_SKIP");
+
+  stall_ends_packet_a :
+  assert property (stage2_stall_q && live2 |-> op_release_o && append_valid && append.bad
+      && (outcome2.malformed == MAL_STALL) && !stored2 && !free_take_o)
+  else $error("stall operation without its release and bad append, or with a store");
+
+  stall_no_answer_a :
+  assert property (stage2_stall_q |=> !enq_rsp_valid_o && !link_wr_valid_o && !credit_ret_valid_o)
+  else $error("stall operation answered, linked or credited");
 `endif
 
 endmodule

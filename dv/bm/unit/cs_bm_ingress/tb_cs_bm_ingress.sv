@@ -1,5 +1,6 @@
 // Unit test of cs_bm_ingress with its accounting and free list, at the formal
-// size and at a size with four inputs and ranges that are not powers of two.
+// size and at a size with four inputs, ranges that are not powers of two and a
+// longer stall limit.
 module tb_cs_bm_ingress;
   import cs_bm_pkg::*;
 
@@ -16,7 +17,7 @@ module tb_cs_bm_ingress;
       in_depth: 4,
       max_len: 1024,
       log_depth: 4,
-      stall_cycles: 8
+      stall_cycles: 20
   };
 
   logic clk;
@@ -33,6 +34,13 @@ module tb_cs_bm_ingress;
   int   credit_returns[CONFIGS];
   int   soft_resets   [CONFIGS];
   int   uncontended   [CONFIGS];
+  int   stalls        [CONFIGS];
+  int   stall_breaks  [CONFIGS];
+  int   stalls_waited [CONFIGS];
+  int   stalls_credit [CONFIGS];
+  int   stalls_lossy  [CONFIGS];
+  int   edge_kept     [CONFIGS];
+  int   edge_ended    [CONFIGS];
 
   initial begin
     clk = 1'b0;
@@ -54,7 +62,14 @@ module tb_cs_bm_ingress;
       .dropped_o       (dropped[0]),
       .credit_returns_o(credit_returns[0]),
       .soft_resets_o   (soft_resets[0]),
-      .uncontended_o   (uncontended[0])
+      .uncontended_o   (uncontended[0]),
+      .stalls_o        (stalls[0]),
+      .stall_breaks_o  (stall_breaks[0]),
+      .stalls_waited_o (stalls_waited[0]),
+      .stalls_credit_o (stalls_credit[0]),
+      .stalls_lossy_o  (stalls_lossy[0]),
+      .edge_kept_o     (edge_kept[0]),
+      .edge_ended_o    (edge_ended[0])
   );
 
   tb_cs_bm_ingress_checker #(
@@ -72,7 +87,14 @@ module tb_cs_bm_ingress;
       .dropped_o       (dropped[1]),
       .credit_returns_o(credit_returns[1]),
       .soft_resets_o   (soft_resets[1]),
-      .uncontended_o   (uncontended[1])
+      .uncontended_o   (uncontended[1]),
+      .stalls_o        (stalls[1]),
+      .stall_breaks_o  (stall_breaks[1]),
+      .stalls_waited_o (stalls_waited[1]),
+      .stalls_credit_o (stalls_credit[1]),
+      .stalls_lossy_o  (stalls_lossy[1]),
+      .edge_kept_o     (edge_kept[1]),
+      .edge_ended_o    (edge_ended[1])
   );
 
   // A reset in mid-traffic, and traffic from the first cycle after it
@@ -101,12 +123,18 @@ module tb_cs_bm_ingress;
       $display("config %0d: %0d cells, %0d stored, %0d good packets, %0d malformed, ", i, cells[i],
                stored[i], packets[i], malformed[i],
                "%0d dropped at admission, %0d credit returns, %0d soft resets, ", dropped[i],
-               credit_returns[i], soft_resets[i], "%0d uncontended cells, %0d errors",
-               uncontended[i], errors[i]);
+               credit_returns[i], soft_resets[i], "%0d uncontended cells, ", uncontended[i],
+               "%0d stalls ended (%0d after a wait, %0d on credit inputs, %0d lossy), ", stalls[i],
+               stalls_waited[i], stalls_credit[i], stalls_lossy[i],
+               "%0d broken off (%0d by a cell at the boundary minus one), ", stall_breaks[i],
+               edge_kept[i], "%0d cells at the boundary discarded, ", edge_ended[i], "%0d errors",
+               errors[i]);
       total_errors += errors[i];
       if (cells[i] < CYCLES_PER_PHASE / 2 || malformed[i] < 100 || dropped[i] < 100
           || packets[i] < 500 || credit_returns[i] < 50 || soft_resets[i] < 2
-          || uncontended[i] < 50) begin
+          || uncontended[i] < 50 || stalls[i] < 20 || stall_breaks[i] < 20
+          || stalls_credit[i] < 5 || stalls_lossy[i] < 5 || edge_kept[i] < 5
+          || edge_ended[i] < 5 || stalls_waited[i] < 3) begin
         total_errors++;
         $error("config %0d: too little traffic checked", i);
       end

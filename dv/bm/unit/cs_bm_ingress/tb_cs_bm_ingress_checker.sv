@@ -20,7 +20,14 @@ module tb_cs_bm_ingress_checker
     output int   dropped_o,
     output int   credit_returns_o,
     output int   soft_resets_o,
-    output int   uncontended_o
+    output int   uncontended_o,
+    output int   stalls_o,
+    output int   stall_breaks_o,
+    output int   stalls_waited_o,
+    output int   stalls_credit_o,
+    output int   stalls_lossy_o,
+    output int   edge_kept_o,
+    output int   edge_ended_o
 );
 
   localparam int NI = CFG.num_input;
@@ -28,6 +35,9 @@ module tb_cs_bm_ingress_checker
   localparam int DELAY = CFG.free_delay;
   localparam int INIT_CYCLES = (CFG.free_delay > NI + 4) ? CFG.free_delay : NI + 4;
   localparam int MAX_CELLS = (CFG.max_len + CELL_BYTES - 1) / CELL_BYTES;
+  localparam int STALL = CFG.stall_cycles;
+  localparam int NO_AIM = -100;
+  localparam int QUIET = 32'h7fff_ffff;
 
   typedef enum int {
     IN_IDLE,
@@ -36,10 +46,21 @@ module tb_cs_bm_ingress_checker
     IN_SKIP
   } in_state_e;
 
+  // A cell with an aim makes its sender wait for the cell's take, and then
+  // present the next cell aim cycles after the last one that still stops the
+  // stall count (take + STALL - 1).
   typedef struct {
     cs_bm_cell_t cell_in;
     int          presented;
+    int          aim;
   } sent_t;
+
+  // A cell to send, and the cycles the sender then stays quiet
+  typedef struct {
+    cs_bm_cell_t cell_in;
+    int          gap;
+    int          aim;
+  } pending_t;
 
   typedef struct {
     int addr;
@@ -188,7 +209,7 @@ module tb_cs_bm_ingress_checker
 
   int           cycle;
   int           credits          [NI];
-  cs_bm_cell_t  pending_cells    [NI]  [ $];
+  pending_t     pending_cells    [NI]  [ $];
   sent_t        sent             [NI]  [ $];
   input_model_t model            [NI];
   int           occ_model        [NI]  [NQ];
@@ -216,6 +237,17 @@ module tb_cs_bm_ingress_checker
   int           free_percent;
   int           bad_percent;
   int           phase_left;
+  int           open_percent;
+  bit           long_pauses;
+  int           quiet_until      [NI];
+  bit           force_send       [NI];
+  int           stall_count      [NI];
+  bit           stall_ask        [NI];
+  int           took_at          [NI];
+  int           asked_at         [NI];
+  int           ended_at         [NI];
+  int           cut_taken_at;
+  int           hold_at;
 
   function automatic bit chance(int unsigned percent);
     return $urandom_range(99) < percent;
@@ -297,6 +329,7 @@ module tb_cs_bm_ingress_checker
     port   = $urandom_range(CFG.num_port - 1);
     prio   = $urandom_range(NQ - 1);
     kind   = chance(bad_percent) ? $urandom_range(1, 10) : 0;
+    if (kind == 0 && chance(open_percent)) kind = 11;
     case (kind)
       1: length = chance(50) ? $urandom_range(0, 63) : $urandom_range(CFG.max_len + 1, 16383);
       2: port = $urandom_range(CFG.num_port, 7);
@@ -317,38 +350,78 @@ module tb_cs_bm_ingress_checker
     // A packet that stops before its last cell without eop, so that the next
     // sop comes inside it
     if (kind == 9) count = (cells > 1) ? $urandom_range(1, cells - 1) : 1;
+    // A packet left open: its first cells, then a pause about as long as the
+    // stall limit, so that some pauses end the packet and some do not
+    if (kind == 11) begin
+      if (cells == 1) begin
+        length = $urandom_range(CELL_BYTES + 1, CFG.max_len);
+        cells  = (length + CELL_BYTES - 1) / CELL_BYTES;
+      end
+      count = $urandom_range(1, cells - 1);
+    end
     for (int k = 0; k < count; k++) begin
       bit eop;
       int cell_port;
       int cell_prio;
       eop = (k == count - 1);
-      if ((kind == 6 || kind == 9) && k == count - 1) eop = 0;
+      if ((kind == 6 || kind == 9 || kind == 11) && k == count - 1) eop = 0;
       // Later cells that name another port and priority, which the block
       // must not read
       cell_port = (kind == 10 && k > 0) ? $urandom_range(7) : port;
       cell_prio = (kind == 10 && k > 0) ? $urandom_range(7) : prio;
-      pending_cells[i].push_back(make_cell(k == 0, eop, cell_port, cell_prio, length));
+      pending_cells[i].push_back('{make_cell(k == 0, eop, cell_port, cell_prio, length), 0, NO_AIM
+                                 });
+    end
+    // The pause ends a few cycles either side of the boundary, or anywhere
+    if (kind == 11) begin
+      if (chance(50)) pending_cells[i][$].aim = $urandom_range(0, 4) - 2;
+      else if (long_pauses) pending_cells[i][$].gap = $urandom_range(2 * STALL, 4 * STALL + 12);
+      else pending_cells[i][$].gap = $urandom_range(STALL / 2, 3 * STALL + 12);
     end
     // A stray cell without sop, also behind a sop that is rejected for its
     // length or index, where the input still skips to the next sop
     if (kind == 7 || (kind inside {[1 : 3]} && chance(50))) begin
-      pending_cells[i].push_back(make_cell(0, chance(50), port, prio, length));
+      pending_cells[i].push_back('{make_cell(0, chance(50), port, prio, length), 0, NO_AIM});
     end
     // The eop of the next packet arrives with its sop: a cut at the sop
     if (kind == 8) begin
       length = $urandom_range(CELL_BYTES + 1, CFG.max_len);
-      pending_cells[i].push_back(make_cell(1, 1, port, prio, length));
+      pending_cells[i].push_back('{make_cell(1, 1, port, prio, length), 0, NO_AIM});
     end
+  endtask
+
+  // Another input presents a sop cut at once in the given cycle, so that it
+  // is taken in the last cycle of a stall count and the release after it
+  // makes the stall wait a slot.
+  task automatic queue_cut_before(int i, int when);
+    int k;
+    int length;
+    k = (i + $urandom_range(1, NI - 1)) % NI;
+    if (pending_cells[k].size() == 0) queue_packet(k);
+    if (!pending_cells[k][0].cell_in.sop || force_send[k] || cycle >= when || quiet_until[k] > when)
+      return;
+    length = $urandom_range(CELL_BYTES + 1, CFG.max_len);
+    pending_cells[k].push_front(
+        '{make_cell(1, 1, $urandom_range(CFG.num_port - 1), $urandom_range(NQ - 1), length), 0,
+        NO_AIM});
+    quiet_until[k] = when;
+    force_send[k]  = 1'b1;
   endtask
 
   task automatic drive_senders();
     for (int i = 0; i < NI; i++) begin
       cell_valid[i] = 1'b0;
       if (pending_cells[i].size() == 0) queue_packet(i);
-      if (credits[i] > 0 && chance(send_percent[i])) begin
+      if (credits[i] > 0 && cycle >= quiet_until[i] && (force_send[i] || chance(
+              send_percent[i]
+          ))) begin
+        pending_t next;
+        next = pending_cells[i].pop_front();
         cell_valid[i] = 1'b1;
-        cell_in[i] = pending_cells[i].pop_front();
-        sent[i].push_back('{cell_in: cell_in[i], presented: cycle});
+        cell_in[i] = next.cell_in;
+        quiet_until[i] = (next.aim == NO_AIM) ? cycle + next.gap : QUIET;
+        force_send[i] = 1'b0;
+        sent[i].push_back('{cell_in: cell_in[i], presented: cycle, aim: next.aim});
         credits[i]--;
       end
     end
@@ -598,7 +671,7 @@ module tb_cs_bm_ingress_checker
   // Checks of one cycle's outputs
   // ---------------------------------------------------------------------------
 
-  task automatic check_outputs();
+  task automatic check_answer();
     int i;
     int take_cycle;
     int decision_cycle;
@@ -622,6 +695,22 @@ module tb_cs_bm_ingress_checker
     s = sent[i].pop_front();
     cells_o++;
     take_cycle = cycle - 3;
+    took_at[i] = take_cycle;
+    if (ended_at[i] >= 0) begin
+      if (s.presented == ended_at[i]) edge_ended_o++;
+      ended_at[i] = -1;
+    end
+
+    // The sender of an aimed cell goes on around the stall boundary, which
+    // is known once the cell is taken
+    if (s.aim != NO_AIM) begin
+      quiet_until[i] = take_cycle + STALL - 1 + s.aim;
+      force_send[i]  = 1'b1;
+      if (NI > 1 && chance(30)) queue_cut_before(i, take_cycle + STALL - 1);
+    end
+    if (s.cell_in.sop && s.cell_in.eop && int'(s.cell_in.length) > CELL_BYTES) begin
+      cut_taken_at = take_cycle;
+    end
     decision_cycle = cycle - 1;
     if (take_cycle < s.presented + 1) begin
       fail($sformatf("input %0d answered %0d cycles after its cell", i, cycle - s.presented));
@@ -634,7 +723,9 @@ module tb_cs_bm_ingress_checker
         if (sent[j][k].presented <= s.presented) contended = 1;
       end
     end
-    if (last_take >= s.presented || init_low_at >= s.presented + 1) contended = 1;
+    if (last_take >= s.presented || init_low_at >= s.presented + 1 || hold_at >= s.presented + 1) begin
+      contended = 1;
+    end
     if (!contended) begin
       uncontended_o++;
       if (take_cycle != s.presented + 1) begin
@@ -755,6 +846,121 @@ module tb_cs_bm_ingress_checker
   endtask
 
 
+  // ---------------------------------------------------------------------------
+  // Stall model, run for the slot whose answer is due now
+  // ---------------------------------------------------------------------------
+
+  // The slot is held while an input asks, and goes to the lowest one unless a
+  // sop cut at once was taken in the slot before.
+  task automatic stall_slot_model(int slot, output int fired, output bit held);
+    fired = -1;
+    held  = 0;
+    for (int i = NI - 1; i >= 0; i--) begin
+      if (stall_ask[i]) begin
+        held  = 1;
+        fired = i;
+      end
+    end
+    if (held) hold_at = slot;
+    if (held && cut_taken_at == slot - 1) fired = -1;
+  endtask
+
+  task automatic check_stall(int i);
+    expect_t want;
+    want.append_valid = 0;
+    want.append = '0;
+    appended(i, model[i].stored, 1, want);
+    if (enq_rsp_valid || link_wr_valid || credit_ret_valid) begin
+      fail($sformatf("stall of input %0d with an answer, link write or credit return", i));
+    end
+    if (!in_event_valid || in_event.kind != IEV_MALFORMED || in_event.malformed != MAL_STALL
+        || int'(in_event.input_idx) != i || int'(in_event.prio) != model[i].prio) begin
+      fail($sformatf(
+           "stall of input %0d: event %b %s %s prio %0d, expected MAL_STALL prio %0d",
+           i,
+           in_event_valid,
+           in_event.kind.name(),
+           in_event.malformed.name(),
+           in_event.prio,
+           model[i].prio
+           ));
+    end
+    if (!err_valid || err.code != BERR_MALFORMED || err.malformed != MAL_STALL
+        || int'(err.where) != i || int'(err.prio) != model[i].prio) begin
+      fail($sformatf(
+           "stall of input %0d: error %b %s %s prio %0d",
+           i,
+           err_valid,
+           err.code.name(),
+           err.malformed.name(),
+           err.prio
+           ));
+    end
+    if (!append_valid || append != want.append) begin
+      fail($sformatf(
+           "stall of input %0d: append %b %p, expected %p", i, append_valid, append, want.append));
+    end
+    for (int k = 0; k < model[i].stored; k++) begin
+      queued.push_back('{addr: -1, input_idx: i, prio: model[i].prio, ready: cycle + 2});
+    end
+
+    // The release goes to the accounting in stage 2, a cycle before the append
+    advance_model(cycle - 1);
+    release_cells_model(i, model[i].prio, model[i].cells - model[i].stored);
+    model[i].state = IN_SKIP;
+    model[i].skip_credit = 1;
+    if (asked_at[i] < cycle - 3) stalls_waited_o++;
+    if (conf.credit_mode[i]) stalls_credit_o++;
+    else if (!conf.lossless[i][model[i].prio]) stalls_lossy_o++;
+    ended_at[i]    = asked_at[i] - 1;
+    stall_ask[i]   = 0;
+    stall_count[i] = 0;
+    stalls_o++;
+    malformed_o++;
+  endtask
+
+  // Counted: inside a stored packet, as the cells taken up to this slot
+  // leave it, with no cell of the input queued at the start of the slot. A
+  // cell presented in the slot before is queued. A take starts again.
+  task automatic stall_count_model(int slot, int fired);
+    for (int i = 0; i < NI; i++) begin
+      bit open;
+      bit empty;
+      if (i == fired || stall_ask[i]) continue;
+      if (took_at[i] == slot) begin
+        if (stall_count[i] >= STALL / 2) stall_breaks_o++;
+        if (stall_count[i] == STALL - 1) edge_kept_o++;
+        stall_count[i] = 0;
+        continue;
+      end
+      open  = (model[i].state == IN_STORED) && (model[i].stored < model[i].cells);
+      empty = (sent[i].size() == 0) || (sent[i][0].presented >= slot);
+      if (open && empty) begin
+        stall_count[i]++;
+        if (stall_count[i] == STALL) begin
+          stall_ask[i] = 1;
+          asked_at[i]  = slot + 1;
+        end
+      end
+    end
+  endtask
+
+  task automatic check_outputs();
+    int slot;
+    int fired;
+    bit held;
+    slot = cycle - 3;
+    stall_slot_model(slot, fired, held);
+    if (fired >= 0) begin
+      check_stall(fired);
+    end else begin
+      if (held && enq_rsp_valid) fail("cell taken in a slot held for a stall");
+      check_answer();
+    end
+    stall_count_model(slot, fired);
+  endtask
+
+
   // The queues free one cell of an appended packet now and then. Which
   // address goes is not the bench's business here, only that every stored
   // one comes back, so the bench frees the addresses it saw in use.
@@ -800,6 +1006,17 @@ module tb_cs_bm_ingress_checker
         pending_cells[i].delete();
       end
     end
+    for (int i = 0; i < NI; i++) begin
+      stall_count[i] = 0;
+      stall_ask[i]   = 0;
+      ended_at[i]    = -1;
+      if (hard) begin
+        took_at[i] = -10;
+        quiet_until[i] = 0;
+        force_send[i] = 1'b0;
+      end
+    end
+    if (hard) cut_taken_at = -10;
     pool_model = 0;
     free_events.delete();
     follow_pending = 0;
@@ -822,6 +1039,10 @@ module tb_cs_bm_ingress_checker
       else foreach (send_percent[i]) send_percent[i] = chance(30) ? 100 : $urandom_range(5, 90);
       free_percent = $urandom_range(20, 100);
       bad_percent  = chance(40) ? $urandom_range(5, 40) : 0;
+      open_percent = chance(50) ? (chance(30) ? 90 : $urandom_range(5, 30)) : 0;
+      // Every input leaves packets open for long, so that stalls meet
+      long_pauses  = chance(25);
+      if (long_pauses) open_percent = 90;
     end
     phase_left--;
 
@@ -873,6 +1094,16 @@ module tb_cs_bm_ingress_checker
     credit_returns_o = 0;
     soft_resets_o = 0;
     uncontended_o = 0;
+    stalls_o = 0;
+    stalls_waited_o = 0;
+    stall_breaks_o = 0;
+    stalls_credit_o = 0;
+    stalls_lossy_o = 0;
+    edge_kept_o = 0;
+    edge_ended_o = 0;
+    hold_at = -10;
+    long_pauses = 0;
+    open_percent = 0;
     cycle = 0;
     cell_valid = '0;
     cell_in = '0;
