@@ -98,7 +98,8 @@ After a reset or a soft reset the round robin may start at any input. Each
 taken cell gets exactly one ``enq_rsp``, in the order the cells were taken,
 three cycles after it was taken. A cell presented in cycle c on an input
 whose queue is empty, while no other input has a cell queued, is taken in
-cycle c+1 and answered in cycle c+4. A cell counts as queued up to and
+cycle c+1 and answered in cycle c+4, unless a stall end (below) is served in
+cycle c+1. A cell counts as queued up to and
 including the cycle in which it is taken.
 
 A packet is a sop cell, further cells, and an eop cell. A packet of L bytes
@@ -177,9 +178,11 @@ the error is logged with the packet's priority. With E the cycle of the last
 cell's ``enq_rsp``, a cell of the input presented in cycle E + ``STALL`` - 4
 or earlier is handled as usual, and one presented later finds the input
 discarding up to the next sop, silently and with credit returns on a credit
-input. The append and the release take effect by E + ``STALL`` + 8 +
-``num_input``, and a sop taken after them is decided with the release
-counted. For example, a partner sends the sop of a three-cell lossless
+input. A stall end is served in a cycle in which no cell is taken, from
+E + ``STALL`` - 2 on, and several that are due together are served one per
+cycle, in any order. The append and the release take effect by E +
+``STALL`` + 8 + ``num_input``, and a sop taken after them is decided with
+the release counted. For example, a partner sends the sop of a three-cell lossless
 packet into headroom and then breaks off. The packet's headroom raises XOFF,
 and about ``STALL`` cycles later the packet ends as stalled. Its two unstored
 cells come back then, and the stored sop, in headroom, when its bad packet

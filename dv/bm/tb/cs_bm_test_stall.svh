@@ -388,9 +388,11 @@ class cs_bm_test_stall_cell_late extends cs_bm_test_stall_cell;
       if (!answers[found].drop)
         bm_error($sformatf("%s: cell %0d, presented from %0d cycles after the sop's enq_rsp, was stored",
                            name(), c, stall - lead));
-      if (c == 1 && answers[found].cycle != rsp + stall - lead + 4)
+      // The stall end is served in the cycle after the presentation, and no
+      // cell is taken in that cycle
+      if (c == 1 && answers[found].cycle != rsp + stall - lead + 5)
         bm_error($sformatf("%s: cell 1 answered in cycle %0d, expected %0d", name(),
-                           answers[found].cycle, rsp + stall - lead + 4));
+                           answers[found].cycle, rsp + stall - lead + 5));
       from = found + 1;
     end
     env.send(0, 0, 0, 64, env.cycle + env.source[0].react_delay + 2);
