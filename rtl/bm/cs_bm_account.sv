@@ -1,12 +1,13 @@
 // Occupancy counters, admission at sop, release at each free and the XOFF
 // state. Every change to the counters goes through one record a cycle for the
-// ingress operation (an admission or a release) and one for a free, formed in
-// the decision stage and written a cycle later. The snapshot stage reads the
-// counters of the next operation's target one cycle ahead, and both stages
-// add in the records that have not reached the counters yet, so back-to-back
-// operations on one input and priority see each other with no hold. The
-// snapshot and decision stages are in cs_bm_account_decide and the XOFF state
-// in cs_bm_account_xoff, and this module keeps the counters and writes them.
+// ingress operation (an admission, a release, or both for a sop cut at once)
+// and one for a free, formed in the decision stage and written a cycle later.
+// The snapshot stage reads the counters of the next operation's target one
+// cycle ahead, and both stages add in the records that have not reached the
+// counters yet, so back-to-back operations on one input and priority see each
+// other with no hold. The snapshot and decision stages are in
+// cs_bm_account_decide and the XOFF state in cs_bm_account_xoff, and this
+// module keeps the counters and writes them.
 module cs_bm_account
   import cs_bm_pkg::*;
   import cs_bm_account_pkg::*;
@@ -30,10 +31,11 @@ module cs_bm_account
     input logic         [INPUT_W-1:0] target_input_i,
     input logic         [ PRIO_W-1:0] target_prio_i,
     input cs_bm_admit_t               take_i,
-    // Cells the operation releases if it is a release, with the target
+    // Cells the operation releases, with the target
     input logic         [CELLS_W-1:0] release_cells_i,
 
-    // Decision stage
+    // Decision stage. Both bits mark a sop cut at once, whose release of
+    // n - 1 cells goes into the admission's own record.
     input  logic            op_admit_i,
     input  logic            op_release_i,
     output cs_bm_decision_t decision_o,
@@ -252,10 +254,6 @@ module cs_bm_account
   default disable iff (!rst_ni); controls_known_a :
   assert property (!$isunknown({op_admit_i, op_release_i, free_valid_i, soft_reset_i}))
   else $error("accounting control unknown");
-
-  one_operation_a :
-  assert property (!(op_admit_i && op_release_i))
-  else $error("admission and release in one cycle");
 
   free_in_range_a :
   assert property (free_valid_i |->

@@ -2,7 +2,7 @@
 // the counters of the next operation's target and sums the admission checks of
 // the cell taken now, and the decision stage adds in the records still in
 // flight, decides a sop and forms the records that the write stage applies a
-// cycle later.
+// cycle later. A sop cut at once is admitted and released in one record.
 module cs_bm_account_decide
   import cs_bm_pkg::*;
   import cs_bm_account_pkg::*;
@@ -493,6 +493,7 @@ module cs_bm_account_decide
 
   // Release of a cut packet's cells, headroom first, then shared, then
   // reserved. A free on the same target in this cycle goes after it.
+  logic cut_at_sop;
   sum_t release_count;
   sum_t hdr_left;
   sum_t both_left;
@@ -504,6 +505,7 @@ module cs_bm_account_decide
   sum_t hdr_delta;
   sum_t shared_delta;
 
+  assign cut_at_sop = op_admit_i && op_release_i;
   assign release_count = release_count_q;
 
   assign target_occ = base_occ_q + target_forward.occ - sum_t'(target_forward.free_occ);
@@ -582,6 +584,146 @@ module cs_bm_account_decide
   assign shared_delta = (hdr_left >= 0) ? sum_t'(0) : ((both_left >= 0) ? hdr_left :
                                                        neg_target_shared);
 
+  // Sop cut at once. Its n - 1 unstored cells leave right after the n
+  // admitted ones, in one record of the net change (occ grows by one). Of a
+  // remainder R placed in shared or headroom, spare = R - (n - 1) = over + 1
+  // is left after the release (1 when over > 0), and the signs of
+  // hdr + spare and hdr + shared + spare tell how far the release reaches
+  // into headroom and shared. These sums are formed beside the decision from
+  // the over check, so the decision only selects.
+  sum_t cut_spare_fit;
+  sum_t cut_hdr_fit;
+  sum_t cut_both_fit;
+  sum_t cut_hdr_whole;
+  logic over_positive;
+  sum_t cut_spare;
+  sum_t cut_hdr_left;
+  logic cut_hdr_kept;
+  logic cut_hdr_positive;
+  logic cut_both_kept;
+  logic cut_both_positive;
+  sum_t cut_below;
+  sum_t cut_shared_if_shared;
+  sum_t cut_hdr_if_hdr;
+  sum_t cut_shared_if_hdr;
+
+  assign cut_spare_fit = add_terms(
+      '{
+          check_over_q,
+          target_forward.occ,
+          ~target_forward.shared,
+          ~target_forward.hdr,
+          sum_t'(3),
+          minus_bit(target_free_reserved),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
+  assign cut_hdr_fit = add_terms(
+      '{
+          check_over_q,
+          target_forward.occ,
+          ~target_forward.shared,
+          base_hdr_q,
+          sum_t'(2),
+          minus_bit(target_free_reserved | target_forward.free_hdr),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
+  assign cut_both_fit = add_terms(
+      '{
+          check_over_q,
+          target_forward.occ,
+          base_hdr_q,
+          base_shared_q,
+          sum_t'(1),
+          minus_bit(target_forward.free_occ),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
+  assign cut_hdr_whole = add_terms(
+      '{
+          base_hdr_q,
+          target_forward.hdr,
+          minus_bit(target_forward.free_hdr),
+          sum_t'(1),
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0,
+          '0
+      }
+  );
+
+  assign over_positive = (over > 0);
+  assign cut_spare = over_positive ? sum_t'(1) : cut_spare_fit;
+  assign cut_hdr_left = over_positive ? cut_hdr_whole : cut_hdr_fit;
+  assign cut_hdr_kept = over_positive || (cut_hdr_fit >= 0);
+  assign cut_hdr_positive = over_positive || (cut_hdr_fit > 0);
+  assign cut_both_kept = over_positive || (cut_both_fit >= 0);
+  assign cut_both_positive = over_positive || (cut_both_fit > 0);
+
+  assign cut_below = cut_both_kept ? cut_hdr_left : neg_target_shared;
+  assign cut_shared_if_shared = (hdr_left >= 0) ? remainder : cut_below;
+  assign cut_hdr_if_hdr = cut_hdr_kept ? cut_spare : neg_target_hdr;
+  assign cut_shared_if_hdr = cut_hdr_kept ? sum_t'(0) : cut_below;
+
+  // Deltas of an admission for each place, selected by the decision last
+  sum_t admit_shared_if_shared;
+  sum_t admit_shared_if_hdr;
+  sum_t admit_shared_if_reserved;
+  sum_t admit_hdr_if_shared;
+  sum_t admit_hdr_if_hdr;
+  sum_t admit_hdr_if_reserved;
+  sum_t admit_shared_delta;
+  sum_t admit_hdr_delta;
+
+  assign admit_shared_if_shared = cut_at_sop ? cut_shared_if_shared : remainder;
+  assign admit_shared_if_hdr = cut_at_sop ? cut_shared_if_hdr : sum_t'(0);
+  assign admit_shared_if_reserved = cut_at_sop ? shared_delta : sum_t'(0);
+  assign admit_hdr_if_shared = cut_at_sop ? hdr_delta : sum_t'(0);
+  assign admit_hdr_if_hdr = cut_at_sop ? cut_hdr_if_hdr : remainder;
+  assign admit_hdr_if_reserved = cut_at_sop ? hdr_delta : sum_t'(0);
+
+  assign admit_shared_delta = to_shared ? admit_shared_if_shared :
+      (to_hdr ? admit_shared_if_hdr : admit_shared_if_reserved);
+  assign admit_hdr_delta = to_hdr ? admit_hdr_if_hdr :
+      (to_shared ? admit_hdr_if_shared : admit_hdr_if_reserved);
+
+  // Where a free on the target finds its cell after the cut sop
+  logic cut_free_hdr;
+  logic cut_free_shared;
+
+  always_comb begin
+    if (to_hdr) begin
+      cut_free_hdr = cut_hdr_positive;
+      cut_free_shared = !cut_hdr_positive && cut_both_positive;
+    end else if (to_shared) begin
+      cut_free_hdr = (hdr_left > 0);
+      cut_free_shared = (hdr_left <= 0) && cut_both_positive;
+    end else begin
+      cut_free_hdr = (hdr_left > 0);
+      cut_free_shared = (hdr_left <= 0) && (both_left > 0);
+    end
+  end
+
   // Free split. A free needs no pool term and no shared use of its input.
   /* verilator lint_off UNUSEDSIGNAL */
   forward_t                   free_forward;
@@ -641,7 +783,7 @@ module cs_bm_account_decide
 
   always_comb begin
     op_record = '0;
-    op_record.valid = (op_admit_i && admit) || op_release_i;
+    op_record.valid = op_admit_i ? admit : op_release_i;
     op_record.input_idx = target_input_q;
     op_record.prio = target_prio_q;
     op_record.occ = COUNT_W'(target_occ);
@@ -649,14 +791,14 @@ module cs_bm_account_decide
     op_record.hdr = target_hdr;
     op_record.in_shared = COUNT_W'(base_in_shared_q + target_forward.in_shared
                                    - sum_t'(target_forward.free_in_shared));
-    if (op_release_i) begin
+    if (op_admit_i) begin
+      op_record.occ_delta = cut_at_sop ? sum_t'(1) : widen_cells(target_cells_q);
+      op_record.shared_delta = admit_shared_delta;
+      op_record.hdr_delta = admit_hdr_delta;
+    end else begin
       op_record.occ_delta = -release_count;
       op_record.shared_delta = shared_delta;
       op_record.hdr_delta = hdr_delta;
-    end else begin
-      op_record.occ_delta = widen_cells(target_cells_q);
-      op_record.shared_delta = to_shared ? remainder : sum_t'(0);
-      op_record.hdr_delta = to_hdr ? remainder : sum_t'(0);
     end
 
     free_record = '0;
@@ -667,7 +809,10 @@ module cs_bm_account_decide
     free_record.prio = free_prio_i;
     // A free on the target of this cycle's operation is released after it,
     // as the decision did not count the free.
-    if (free_record.same && op_release_i) begin
+    if (free_record.same && cut_at_sop) begin
+      free_record.from_hdr = cut_free_hdr;
+      free_record.from_shared = cut_free_shared;
+    end else if (free_record.same && op_release_i) begin
       free_record.from_hdr = (hdr_left > 0);
       free_record.from_shared = (hdr_left <= 0) && (both_left > 0);
     end else begin
@@ -694,12 +839,17 @@ module cs_bm_account_decide
   else $error("operation on input %0d, priority %0d", target_input_q, target_prio_q);
 
   release_within_use_a :
-  assert property (op_release_i |-> release_count <= target_occ)
+  assert property (op_release_i && !op_admit_i |-> release_count <= target_occ)
   else $error("release of %0d cells beyond the occupancy", release_count);
 
+  cut_release_a :
+  assert property (cut_at_sop |-> target_cells_q > CELLS_W'(1)
+      && int'(release_count) == int'(target_cells_q) - 1)
+  else $error("sop of %0d cells cut with a release of %0d", target_cells_q, release_count);
+
   free_counted_a :
-  assert property (free_valid_i |-> free_occ_base > ((free_record.same && op_release_i) ?
-      release_count : sum_t'(0)))
+  assert property (free_valid_i |-> free_occ_base > ((free_record.same && op_release_i
+      && !op_admit_i) ? release_count : sum_t'(0)))
   else $error("free of input %0d, priority %0d with no cell counted", free_input_i, free_prio_i);
 `endif
 

@@ -231,12 +231,14 @@ module cs_bm_ingress
   logic                       stage2_valid_q;
   stage2_t                    stage2_q;
   logic     [INPUT_IDX_W-1:0] in2;
+  // The cells of a release leave from stage 1, with the target.
+  /* verilator lint_off UNUSEDSIGNAL */
   outcome_t                   outcome2;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                       live2;
   logic                       admit_op;
   logic                       admitted;
   logic                       stored2;
-  logic                       follow_q;
 
   assign in2 = input_index(stage2_q.input_idx);
   assign outcome2 = (stage2_q.depends && !stored_q[in2]) ? stage2_q.dropped_outcome :
@@ -253,8 +255,7 @@ module cs_bm_ingress
 
   // A release targets the packet's priority, an admission the cell's. We
   // form the target of the cell taken in stage 0 from its input's state as
-  // stage 1 leaves it, and register it. When nothing is taken after a cut
-  // sop, the target is that sop's, for the release that follows it.
+  // stage 1 leaves it, and register it.
   logic               same_as_stage1;
   logic               winner_inside_now;
   logic [ PRIO_W-1:0] target_if_stored;
@@ -304,9 +305,6 @@ module cs_bm_ingress
     if (take) begin
       target_input_q <= winner;
       target_prio_q  <= target_prio_next;
-    end else begin
-      target_input_q <= stage1_input_q;
-      target_prio_q  <= cell1.prio;
     end
   end
 
@@ -318,20 +316,18 @@ module cs_bm_ingress
   assign take_o.prio = head_fields.prio;
   assign take_o.cells = head_cells;
 
+  // A sop cut at once sends its admission and its release together, and the
+  // accounting drops the release with the sop. The cells of a release go out
+  // with the target, a cycle ahead of the operation.
   assign op_admit_o = admit_op;
-  assign op_release_o = !soft_reset_i && (follow_q || (live2 && (outcome2.action != ACT_ADMIT)
-      && outcome2.release_rest));
-  // The release of a cut sop follows it in the empty slot after it, and its
-  // cells go out with the target, a cycle ahead of the operation.
-  assign release_cells_o = stage1_valid_q ? stored_outcome.release_cells : outcome2.release_cells;
+  assign op_release_o = live2 && outcome2.release_rest;
+  assign release_cells_o = stored_outcome.release_cells;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage2_valid_q <= 1'b0;
-      follow_q <= 1'b0;
     end else begin
       stage2_valid_q <= stage1_valid_q;
-      follow_q <= admitted && outcome2.release_rest;
     end
   end
 
@@ -547,10 +543,6 @@ module cs_bm_ingress
   stored_after_load_a :
   assert property (stored2 |-> loaded_q)
   else $error("cell stored before every input holds an address");
-
-  follow_slot_free_a :
-  assert property (follow_q |-> !stage2_valid_q)
-  else $error("release of a cut sop met a cell in stage 2");
 `endif
 
 endmodule

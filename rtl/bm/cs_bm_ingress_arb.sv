@@ -1,7 +1,6 @@
 // Cell queues of the inputs, their credits and the round-robin arbiter. A
-// cell is taken from the winner's queue when every input holds its first
-// address, except in the cycle after a one-cell sop that is cut, whose
-// release takes the accounting's operation slot.
+// cell is taken from the winner's queue in every cycle once every input holds
+// its first address.
 module cs_bm_ingress_arb
   import cs_bm_pkg::*;
 #(
@@ -40,7 +39,6 @@ module cs_bm_ingress_arb
   logic                                  take;
   logic  [INPUT_IDX_W-1:0]               winner;
   logic  [INPUT_IDX_W-1:0]               round_robin_q;
-  logic                                  bubble_q;
 
   for (genvar i = 0; i < NUM_INPUT; i++) begin : g_queue
     logic                granted_q;
@@ -98,7 +96,7 @@ module cs_bm_ingress_arb
   end
 
 
-  assign take = init_done_i && !soft_reset_i && loaded_i && !bubble_q && (empty != '1);
+  assign take = init_done_i && !soft_reset_i && loaded_i && (empty != '1);
 
   always_comb begin
     pop = '0;
@@ -108,16 +106,10 @@ module cs_bm_ingress_arb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       round_robin_q <= '0;
-      bubble_q      <= 1'b0;
     end else begin
       if (take) begin
         round_robin_q <= (int'(winner) == NUM_INPUT - 1) ? '0 : winner + 1'b1;
       end
-      // A sop with eop and more than one cell is admitted and cut in one
-      // cell. Its release needs an operation slot of its own, so the next
-      // cycle takes nothing.
-      bubble_q <= take && head[winner].sop && head[winner].eop
-          && (head[winner].length > LEN_W'(CELL_BYTES)) && !soft_reset_i;
     end
   end
 

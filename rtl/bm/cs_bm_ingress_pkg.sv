@@ -17,7 +17,7 @@ package cs_bm_ingress_pkg;
 
   // Outcome of one cell. For ACT_ADMIT the malformed kind, the append and the
   // release hold only if the sop is admitted, and the release is the rest of a
-  // packet cut at its own sop, which goes to the accounting a cycle later.
+  // packet cut at its own sop, which goes to the accounting with the admission.
   typedef struct packed {
     action_e            action;
     cs_bm_iev_e         event_kind;

@@ -1,13 +1,13 @@
-// Random admissions, releases and frees on one cs_bm_account against a
-// counter model that follows the admission and release rules cell by cell.
-// The bench drives the unit as the ingress does: the target of an operation
-// one cycle ahead, the operation itself in the decision stage.
+// Random admissions, releases, sops cut at once and frees on one
+// cs_bm_account against a counter model that follows the admission and release
+// rules cell by cell. The bench drives the unit as the ingress does: the target
+// of an operation one cycle ahead, the operation itself in the decision stage.
 module tb_cs_bm_account_checker
   import cs_bm_pkg::*;
 #(
     parameter cs_bm_cfg_t CFG = BM_CFG_FORMAL,
     parameter string NAME = "accounting",
-    parameter int COVER_POINTS = 15
+    parameter int COVER_POINTS = 19
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -37,7 +37,11 @@ module tb_cs_bm_account_checker
     COV_BACK_TO_BACK,
     COV_XOFF_ON,
     COV_XOFF_OFF,
-    COV_XOFF_HEADROOM
+    COV_XOFF_HEADROOM,
+    COV_CUT_RESERVED,
+    COV_CUT_SHARED,
+    COV_CUT_HEADROOM,
+    COV_FREE_WITH_CUT
   } cover_e;
 
   typedef struct {
@@ -51,7 +55,8 @@ module tb_cs_bm_account_checker
   typedef enum int {
     OP_NONE,
     OP_ADMIT,
-    OP_RELEASE
+    OP_RELEASE,
+    OP_CUT
   } op_e;
 
   logic                                                  soft_reset;
@@ -288,15 +293,16 @@ module tb_cs_bm_account_checker
     end
   endtask
 
-  function automatic int random_cells();
-    if (chance(big_percent)) return $urandom_range(1, SMALL ? 12 : 72);
-    return $urandom_range(1, 6);
+  function automatic int random_cells(int least);
+    if (chance(big_percent)) return $urandom_range(least, SMALL ? 12 : 72);
+    return $urandom_range(least, 6);
   endfunction
 
   // One cycle: the operation chosen a cycle ago, a free, the next operation
   task automatic step();
     bit model_admit;
     cs_bm_iev_e model_kind;
+    state_t admitted_from;
     int release_count;
     int free_i;
     int free_p;
@@ -332,6 +338,11 @@ module tb_cs_bm_account_checker
       release_count = 0;
       if (next_op == OP_ADMIT) begin
         op_admit = 1'b1;
+      end else if (next_op == OP_CUT) begin
+        // The admission carries the release of every cell but the sop
+        release_count = next_cells - 1;
+        op_admit = 1'b1;
+        op_release = 1'b1;
       end else if (next_op == OP_RELEASE && next_release > 0) begin
         release_count = next_release;
         op_release = 1'b1;
@@ -347,7 +358,7 @@ module tb_cs_bm_account_checker
             free_i = next_input;
             free_p = next_prio;
           end
-          do_free = state.occ[free_i][free_p] - ((op_release && free_i == next_input
+          do_free = state.occ[free_i][free_p] - ((op_release && !op_admit && free_i == next_input
               && free_p == next_prio) ? release_count : 0) > 0;
         end
       end
@@ -359,6 +370,7 @@ module tb_cs_bm_account_checker
 
       // The model: the decision first, then the operation, then the free
       if (op_admit) begin
+        admitted_from = state;
         admit_model(next_input, next_prio, next_cells, model_admit, model_kind);
         #1;
         if (decision.admit !== model_admit || (decision.kind !== model_kind)) begin
@@ -376,10 +388,21 @@ module tb_cs_bm_account_checker
         admissions_o++;
         if (last_op == OP_ADMIT && last_input == next_input && last_prio == next_prio)
           cover_o[COV_BACK_TO_BACK]++;
-        if (do_free && model_admit && free_i == next_input && free_p == next_prio)
-          cover_o[COV_FREE_WITH_ADMISSION]++;
+        if (do_free && model_admit && free_i == next_input && free_p == next_prio) begin
+          if (op_release) cover_o[COV_FREE_WITH_CUT]++;
+          else cover_o[COV_FREE_WITH_ADMISSION]++;
+        end
       end
-      if (op_release) begin
+      if (op_admit && op_release) begin
+        if (model_admit) begin
+          if (state.shared[next_input][next_prio] != admitted_from.shared[next_input][next_prio])
+            cover_o[COV_CUT_SHARED]++;
+          else if (state.hdr[next_input][next_prio] != admitted_from.hdr[next_input][next_prio])
+            cover_o[COV_CUT_HEADROOM]++;
+          else cover_o[COV_CUT_RESERVED]++;
+          release_model(next_input, next_prio, release_count);
+        end
+      end else if (op_release) begin
         release_model(next_input, next_prio, release_count);
         releases_o++;
         if (do_free && free_i == next_input && free_p == next_prio)
@@ -401,7 +424,7 @@ module tb_cs_bm_account_checker
       next_cells = after_cells;
       after_op = OP_NONE;
       if (quiet == 0 && chance(op_percent)) begin
-        after_op = chance(75) ? OP_ADMIT : OP_RELEASE;
+        after_op = chance(75) ? OP_ADMIT : (chance(50) ? OP_RELEASE : OP_CUT);
         if (chance(40)) begin
           after_input = next_input;
           after_prio  = next_prio;
@@ -409,14 +432,16 @@ module tb_cs_bm_account_checker
           after_input = $urandom_range(NI - 1);
           after_prio  = $urandom_range(NQ - 1);
         end
-        after_cells = random_cells();
+        after_cells = random_cells(after_op == OP_CUT ? 2 : 1);
       end
     end
 
     // The release goes out with its target, sized on the counters as they
     // stand after this cycle
     next_release = 0;
-    if (next_op == OP_RELEASE && state.occ[next_input][next_prio] > 0) begin
+    if (next_op == OP_CUT) begin
+      next_release = next_cells - 1;
+    end else if (next_op == OP_RELEASE && state.occ[next_input][next_prio] > 0) begin
       next_release = $urandom_range(
           1, state.occ[next_input][next_prio] < 8 ? state.occ[next_input][next_prio] : 8);
     end

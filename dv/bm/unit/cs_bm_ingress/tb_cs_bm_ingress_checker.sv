@@ -198,11 +198,6 @@ module tb_cs_bm_ingress_checker
   int           pool_model;
   free_event_t  free_events      [ $];
   int           next_model_cycle;
-  bit           follow_pending;
-  int           follow_cycle;
-  int           follow_input;
-  int           follow_prio;
-  int           follow_cells;
   bit           enable_history   [int] [NI];
   int           in_use_since     [int];
   int           freed_at         [int];
@@ -403,14 +398,9 @@ module tb_cs_bm_ingress_checker
     return conf.lossless[i][p] ? IEV_HEADROOM : IEV_LOSSY;
   endfunction
 
-  // Frees of a cycle come after that cycle's operation, and the release of a
-  // packet cut at its sop takes the operation slot of the cycle after it.
+  // Frees of a cycle come after that cycle's operation
   task automatic advance_model(int decision_cycle);
     while (next_model_cycle < decision_cycle) begin
-      if (follow_pending && follow_cycle == next_model_cycle) begin
-        release_cells_model(follow_input, follow_prio, follow_cells);
-        follow_pending = 0;
-      end
       while (free_events.size() > 0 && free_events[0].cycle == next_model_cycle) begin
         release_cells_model(free_events[0].input_idx, free_events[0].prio, 1);
         void'(free_events.pop_front());
@@ -526,13 +516,9 @@ module tb_cs_bm_ingress_checker
       appended(i, 1, 1, result);
       result.malformed = MAL_CUT;
       result.err_valid = 1;
-      result.err_code = BERR_MALFORMED;
-      model[i].state = IN_IDLE;
-      follow_pending = 1;
-      follow_cycle = decision_cycle + 1;
-      follow_input = i;
-      follow_prio = int'(c.prio);
-      follow_cells = n - 1;
+      result.err_code  = BERR_MALFORMED;
+      model[i].state   = IN_IDLE;
+      release_cells_model(i, int'(c.prio), n - 1);
     end
   endtask
 
@@ -802,7 +788,6 @@ module tb_cs_bm_ingress_checker
     end
     pool_model = 0;
     free_events.delete();
-    follow_pending = 0;
     in_use_since.delete();
     if (hard) freed_at.delete();
     queued.delete();
