@@ -1,5 +1,5 @@
 # Every taken cell is answered three cycles after its take, and every cell
-# presented is taken within 2 * in_depth * num_input cycles (cs_bm_ingress)
+# presented is taken within in_depth * num_input cycles (cs_bm_ingress)
 # k-induction of depth 4 with smtbmc and bitwuzla
 [options]
 mode prove

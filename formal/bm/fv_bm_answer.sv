@@ -30,11 +30,9 @@ module fv_bm_answer
   // A cell has at most DEPTH - 1 cells of its own input ahead of it. Round
   // robin lets every other input take at most one cell before each of those
   // and one before the cell itself, so at most DEPTH * NI - 1 takes come
-  // first. One cell is taken in every cycle but a bubble, and a bubble only
-  // follows the take of a sop with eop whose length asks for more cells. The
-  // first cycle after the cell is presented may also be such a bubble, so the
-  // take comes at most 2 * DEPTH * NI cycles after the cell is presented.
-  localparam int unsigned TAKE_MAX = 2 * DEPTH * NI;
+  // first. One cell is taken in every cycle, so the take comes at most
+  // DEPTH * NI cycles after the cell is presented.
+  localparam int unsigned TAKE_MAX = DEPTH * NI;
   localparam int unsigned AGE_W = $clog2(TAKE_MAX + 2);
   localparam int unsigned BUDGET_W = AGE_W + 2;
 
@@ -56,7 +54,6 @@ module fv_bm_answer
   logic           [            NI-1:0]               pop;
   logic           [   INPUT_IDX_W-1:0]               winner;
   logic           [   INPUT_IDX_W-1:0]               round_robin;
-  logic                                              bubble;
   logic                                              loaded;
   logic           [$clog2(NI + 1)-1:0]               load_count;
   logic                                              stage1_valid;
@@ -110,7 +107,6 @@ module fv_bm_answer
       .pop_o          (pop),
       .winner_o       (winner),
       .round_robin_o  (round_robin),
-      .bubble_o       (bubble),
       .loaded_o       (loaded),
       .load_count_o   (load_count),
       .stage1_valid_o (stage1_valid),
@@ -221,7 +217,7 @@ module fv_bm_answer
         takes_left = takes_left + 1'b1;
       end
     end
-    budget = BUDGET_W'(age_q) + BUDGET_W'(bubble) + 2 * takes_left;
+    budget = BUDGET_W'(age_q) + takes_left;
   end
 
   // ---------------------------------------------------------------------------
@@ -271,7 +267,6 @@ module fv_bm_answer
           assert (stored[i] == '0);
         end
       end
-      if (bubble) assert (take_q[1]);
 
       // The followed cell is still queued behind the cells ahead of it
       if (following_q) begin

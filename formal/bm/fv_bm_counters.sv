@@ -47,6 +47,7 @@ module fv_bm_counters
   localparam logic [1:0] OP_NONE = 2'd0;
   localparam logic [1:0] OP_ADMIT = 2'd1;
   localparam logic [1:0] OP_RELEASE = 2'd2;
+  localparam logic [1:0] OP_CUT = 2'd3;
 
   // ---------------------------------------------------------------------------
   // Design and environment
@@ -210,7 +211,7 @@ module fv_bm_counters
   // and the target names the operation one cycle ahead
   always_comb begin
     take = idle_take_i;
-    if (next_kind_i == OP_ADMIT) begin
+    if (next_kind_i == OP_ADMIT || next_kind_i == OP_CUT) begin
       take.input_idx = next_input_i;
       take.prio      = next_prio_i;
       take.cells     = next_cells_i;
@@ -238,31 +239,36 @@ module fv_bm_counters
     op_cells_q   <= next_cells_q;
   end
 
-  assign op_admit   = op_kind_q == OP_ADMIT;
-  assign op_release = op_kind_q == OP_RELEASE;
+  // A sop cut at once is an admission that carries the release of all its
+  // cells but the sop
+  assign op_admit   = op_kind_q == OP_ADMIT || op_kind_q == OP_CUT;
+  assign op_release = op_kind_q == OP_RELEASE || op_kind_q == OP_CUT;
   // A release names its cells with its target, one cycle ahead, and the
   // packet stores nothing more in between
   logic [CELLS_W-1:0] release_q;
 
-  assign release_cells = (next_kind_q == OP_RELEASE) ? cells_q[next_input_q] - kept_q[next_input_q]
-                                                     : idle_release_i;
+  always_comb begin
+    if (next_kind_q == OP_RELEASE) release_cells = cells_q[next_input_q] - kept_q[next_input_q];
+    else if (next_kind_q == OP_CUT) release_cells = next_cells_q - 1'b1;
+    else release_cells = idle_release_i;
+  end
 
   always_ff @(posedge clk_i) release_q <= release_cells;
 
-  // Legal operations: an admission between packets, a release of the cells
-  // a packet in progress has not stored (a cut, an overlong packet or a sop
-  // inside it), stores up to the reservation, a packet end at its last cell,
-  // and a deq of a cell of an ended packet
+  // Legal operations: an admission between packets, a sop cut at once, a
+  // release of the cells a packet in progress has not stored (a cut, an
+  // overlong packet or a sop inside it), stores up to the reservation, a
+  // packet end at its last cell, and a deq of a cell of an ended packet
   always_comb begin
     if (rst_ni) begin
-      assume (next_kind_i != 2'd3);
       if (op_kind_q != OP_NONE) assume (int'(op_input_q) < NI);
       if (op_admit) begin
         assume (!open_q[op_input_q]);
         assume (int'(op_prio_q) < NQ);
         assume (op_cells_q >= CELLS_W'(1) && op_cells_q <= CELLS_W'(MAX_CELLS));
       end
-      if (op_release) begin
+      if (op_kind_q == OP_CUT) assume (op_cells_q > CELLS_W'(1));
+      if (op_kind_q == OP_RELEASE) begin
         assume (open_q[op_input_q]);
         assume (op_prio_q == prio_q[op_input_q]);
         assume (kept_q[op_input_q] < cells_q[op_input_q]);
@@ -365,8 +371,9 @@ module fv_bm_counters
     end
 
     // Release of the cells a packet did not store: headroom first, then
-    // shared, then reserved
-    if (op_release) begin
+    // shared, then reserved. A sop cut at once releases after its admission,
+    // and only if it was admitted.
+    if (op_kind_q == OP_RELEASE || (op_kind_q == OP_CUT && admit)) begin
       release_left = COUNT_W'(release_q);
       from_hdr = (hdr_d[ti][tp] < release_left) ? hdr_d[ti][tp] : release_left;
       release_left = release_left - from_hdr;
@@ -427,12 +434,12 @@ module fv_bm_counters
 
       queued_q    <= queued_d;
       for (int i = 0; i < NI; i++) begin
-        if (op_admit && admit && int'(op_input_q) == i) begin
+        if (op_kind_q == OP_ADMIT && admit && int'(op_input_q) == i) begin
           open_q[i]  <= 1'b1;
           prio_q[i]  <= op_prio_q;
           cells_q[i] <= op_cells_q;
           kept_q[i]  <= CELLS_W'(1);
-        end else if ((op_release && int'(op_input_q) == i) || end_i[i]) begin
+        end else if ((op_kind_q == OP_RELEASE && int'(op_input_q) == i) || end_i[i]) begin
           open_q[i] <= 1'b0;
         end else if (store_i[i]) begin
           kept_q[i] <= kept_q[i] + 1'b1;
@@ -445,9 +452,12 @@ module fv_bm_counters
   always_comb begin
     queued_d = queued_q;
     for (int i = 0; i < NI; i++) begin
-      if ((op_release && int'(op_input_q) == i) || end_i[i]) begin
+      if ((op_kind_q == OP_RELEASE && int'(op_input_q) == i) || end_i[i]) begin
         queued_d[i][prio_q[i]] = queued_d[i][prio_q[i]] + COUNT_W'(kept_q[i]);
       end
+    end
+    if (op_kind_q == OP_CUT && admit) begin
+      queued_d[op_input_q][op_prio_q] = queued_d[op_input_q][op_prio_q] + 1'b1;
     end
     if (free_valid_i) begin
       queued_d[free_input_i][free_prio_i] = queued_d[free_input_i][free_prio_i] - 1'b1;
@@ -563,7 +573,7 @@ module fv_bm_counters
 
       // The stages hold the operations the harness presented, and the hits
       // of the records on the taken cell and on the target
-      if (next_kind_q == OP_ADMIT) begin
+      if (next_kind_q == OP_ADMIT || next_kind_q == OP_CUT) begin
         for (int i = 0; i < NI; i++) begin
           assert (stage_take_input_select[i] == (int'(next_input_q) == i));
           for (int p = 0; p < NQ; p++) begin

@@ -36,7 +36,6 @@ module fv_bm_ingress_dut
     output logic [            NI-1:0] pop_o,
     output logic [   INPUT_IDX_W-1:0] winner_o,
     output logic [   INPUT_IDX_W-1:0] round_robin_o,
-    output logic                      bubble_o,
     output logic                      loaded_o,
     output logic [$clog2(NI + 1)-1:0] load_count_o,
     output logic                      stage1_valid_o,
@@ -93,7 +92,6 @@ module fv_bm_ingress_dut
   assign pop_o          = u_ingress.u_arb.pop;
   assign winner_o       = INPUT_IDX_W'(u_ingress.winner);
   assign round_robin_o  = u_ingress.u_arb.round_robin_q;
-  assign bubble_o       = u_ingress.u_arb.bubble_q;
   assign loaded_o       = u_ingress.loaded_q;
   assign load_count_o   = u_ingress.load_count_q;
   assign stage1_valid_o = u_ingress.stage1_valid_q;

@@ -19,9 +19,8 @@ module sva_bm_answer
 
   // A cell has at most in_depth - 1 cells of its own input ahead of it, and
   // round robin lets every other input take one cell before each of them and
-  // before the cell itself. A cell is taken in every cycle but the one after
-  // the take of a sop with eop whose length asks for more cells.
-  localparam int unsigned TAKE_MAX = 2 * CFG.in_depth * CFG.num_input;
+  // before the cell itself. A cell is taken in every cycle.
+  localparam int unsigned TAKE_MAX = CFG.in_depth * CFG.num_input;
   localparam int unsigned ANSWER_DELAY = 3;
   localparam int unsigned ANSWER_MAX = TAKE_MAX + ANSWER_DELAY;
 
