@@ -33,9 +33,11 @@ Port                   Dir   Meaning
                              cells. Its checks are summed in the next cycle.
 ``target_input_i``,    in    Target of the operation that will be in the
 ``target_prio_i``,           decision stage next cycle, and the cells it
-``release_cells_i``          releases if it is a release.
+``release_cells_i``          releases.
 ``op_admit_i``         in    Decision stage: the operation is an admission.
-``op_release_i``       in    Decision stage: the operation is a release.
+``op_release_i``       in    Decision stage: the operation is a release. With
+                             ``op_admit_i`` it is a sop cut at once, whose
+                             release goes into the admission's record.
 ``decision_o``         out   Admit bit and ``IEV_ADMIT``, ``IEV_LOSSY``,
                              ``IEV_HEADROOM`` or ``IEV_CREDIT``, in the
                              decision stage.
@@ -50,7 +52,8 @@ Pipeline
 --------
 
 Every change to the counters goes through a record: one for the operation
-of the cycle (an admission or a release) and one for the free of the cycle.
+of the cycle (an admission, a release, or both for a sop cut at once) and
+one for the free of the cycle.
 A record is formed in the decision stage and written into the counters at
 the end of the next cycle. For a sop taken by the ingress in cycle *T*:
 
@@ -140,6 +143,31 @@ all from headroom, the rest of headroom and the remainder from shared, or
 both whole and the remainder from reserved. The negated counters are
 formed beside the sums, so no adder follows the choice.
 
+A sop cut at once (sop with eop and *n* > 1 cells) is decided on all *n*
+cells, and its record carries the admission together with the release of
+the other *n* - 1, applied after it. ``occ`` grows by one, and ``shared``,
+``hdr``, ``in_shared`` and ``pool`` take only the net change, so no counter,
+peak or XOFF term ever holds the unstored cells. Of a remainder *R* that
+goes to shared or headroom, ``spare = R - (n - 1) = over + 1`` is left after
+the release (1 if over is positive). The release takes headroom first, so
+the split follows the signs of three sums:
+
+=========================  =====================================================
+Sum                        Decides
+=========================  =====================================================
+``hdr - (n - 1)``          admitted to reserved or shared: how much headroom
+                           the release takes
+``hdr + spare``            admitted to headroom: what is left of it
+``hdr + shared + spare``   whether the release empties ``shared``
+=========================  =====================================================
+
+For example, with ``MIN`` at 0, no headroom use and *m* cells in the shared
+pool, a 20-cell sop cut at once is decided with a remainder of 20, and the
+record adds one cell to ``shared``, ``in_shared`` and ``pool``. The sums are
+formed from the over check beside the decision, for every place the
+remainder can go, and the decision only selects among them. A dropped sop
+drops its release with it.
+
 Frees
 ~~~~~
 
@@ -191,9 +219,10 @@ apart sees the other, with no hold.
 
 **An operation and a free on the same target in one cycle.** The free is
 split after the operation. After an admission it finds the admission's
-headroom or shared cells (``hdr > 0`` counts the admitted ones), and after a
-release it finds what the release left. Both records are written together
-into that target in one read-modify-write.
+headroom or shared cells (``hdr > 0`` counts the admitted ones), after a
+release it finds what the release left, and after a sop cut at once it
+finds what the net change left. Both records are written together into that
+target in one read-modify-write.
 
 **An operation and a free on other targets.** Each record writes its own
 input and priority, the input's ``in_shared`` takes both when they share an
@@ -201,9 +230,8 @@ input, and ``pool`` always takes both.
 
 **A cut packet.** The ingress releases its unused cells in the decision
 stage of the cut cell, so a sop of the same input taken right after it is
-decided with the cells released. A packet cut at its own sop (sop with eop
-and more than one cell) is admitted in one cycle and released in the next,
-in a slot that the ingress keeps free for it.
+decided with the cells released. A packet cut at its own sop is admitted and
+released in that same decision stage.
 
 **A change of the active set.** ``MIN``, ``HEADROOM``, ``CREDITS``, the
 mode, the lossless bits, ``T_H`` and ``T_H_N`` are read in the snapshot
@@ -219,9 +247,10 @@ Assertions
 
 The RTL asserts that:
 
-* there is at most one operation per cycle, and its target and every free
-  are within the configured sizes;
-* a release never exceeds the target's occupancy, and a free finds a cell
+* the target of an operation and every free are within the configured
+  sizes;
+* a release never exceeds the target's occupancy, the release of a sop cut
+  at once is one cell short of its admission, and a free finds a cell
   counted (beyond a release on its target in the same cycle);
 * no counter written goes below zero or an occupancy above ``num_cell``,
   and the pool use stays within the shared pool size;
@@ -235,17 +264,19 @@ Verification
 The unit testbench (``dv/bm/unit/cs_bm_account``) drives the unit as the
 ingress does, the target a cycle ahead and the operation in the decision
 stage, at the formal size and at the default size. Its model applies the
-rules above cell by cell, in the order operation first, then the free of
-the same cycle, and checks the decision of every admission, every counter
-and every XOFF bit in every cycle. Configurations with small pools are
+rules above cell by cell, in the order operation first (for a sop cut at
+once, its admission and then its release), then the free of the same cycle,
+and checks the decision of every admission, every counter and every XOFF
+bit in every cycle. Configurations with small pools are
 drawn after each soft reset, so that every boundary is met often, and the
 bench counts the cases at each: reserved exactly full, the pool and the
 input's share exactly at and one past ``T_H`` and ``T_H_N``, headroom
 exactly full and one over, credits exactly full and one over, a free with
 an admission and a free with a release on one target in one cycle,
-back-to-back admissions on one target, XOFF set and cleared, and XOFF set
-by headroom use while every other on term is false. Each must be met at
-least 20 times.
+back-to-back admissions on one target, XOFF set and cleared, XOFF set by
+headroom use while every other on term is false, sops cut at once admitted
+to reserved, shared and headroom, and a free with such a sop on one target
+in one cycle. Each must be met at least 20 times.
 
 Synthesis
 ---------

@@ -39,10 +39,10 @@ Port                     Dir   Meaning
 ``free_take_o``          out   The address is taken (late in the cycle).
 ``take_o``               out   The cell taken in stage 0: input, priority, cells.
 ``target_input_o``,      out   Target of the operation in stage 2 next cycle, and
-``target_prio_o``,             the cells it releases if it is a release.
+``target_prio_o``,             the cells it releases.
 ``release_cells_o``
-``op_admit_o``,          out   Stage 2: an admission, or a release of a cut
-``op_release_o``               packet's cells.
+``op_admit_o``,          out   Stage 2: an admission, a release of a cut
+``op_release_o``               packet's cells, or both for a sop cut at once.
 ``decision_i``           in    The accounting's decision in stage 2.
 ``link_wr_valid_o``,     out   Cell link write: address and next address.
 ``link_wr_o``
@@ -196,11 +196,10 @@ Operations for the accounting
 Stage 2 sends at most one operation per cycle to the accounting: the
 admission of a sop, or the release of a cut packet's cells that were never
 stored. A cut or a sop inside a stored packet releases ``cells - stored``
-at once. A packet cut at its own sop needs the admission and the release of
-its ``cells - 1`` other cells, one after the other, so when stage 0 takes a
-sop with eop that is longer than one cell, it takes nothing in the next
-cycle, and the release goes in the stage-2 slot that this leaves empty. The
-release happens only if the sop was admitted.
+at once. A packet cut at its own sop sends both in one operation, the
+admission with the release of its ``cells - 1`` other cells, and the
+accounting applies the release only if the sop is admitted. So the arbiter
+takes a cell in every cycle, cut sops included.
 
 The target of an operation goes to the accounting a cycle ahead: the
 cell's own priority for an admission, the packet's priority for a release,
@@ -275,8 +274,7 @@ The RTL asserts that:
 * no sender transfers without a credit, no queue overflows, and the credits
   in the queue, owed, in flight and held by the sender add up to
   ``in_depth`` once granted;
-* no address is taken from an empty free list;
-* the release of a sop cut at once finds stage 2 empty.
+* no address is taken from an empty free list.
 
 Verification
 ------------
