@@ -239,6 +239,16 @@ there. These items are open.
   whole in Verilator (its 28 layout-size lines were, once, before the last
   testbench changes: 26 passed, and ``err_sbe`` and ``err_dbe_free`` failed
   because the RAM fault tap does not flip the free FIFO's read data there).
+* Timing at 400 MHz is not met on the netlist as written. ``make synth
+  BLOCK=bm`` gives a worst slack of -191.6 ps and a total of -24.9 ns at the
+  slow corner, while the layout estimate meets the clock with 12.2 ps to
+  spare (218,333 cells, 41,154 flops). The paths that miss run from the free
+  record in flight through the admission decision into the ingress's packet
+  state (-191.6 ps) and into the operation record (-139.5 ps) and the input
+  check of the snapshot stage (-88.0 ps), and from a queue's state to the
+  packet-link RAM's write address (-57.0 ps). The last two do not pass
+  through the decision stage, so part of the miss is the spread between runs
+  that the engine's item above describes.
 * The control unit is about half of the block's cells, for its 192 32-bit
   counters, each with its own incrementer, and its two 4.7 kbit
   configuration sets. Counters in a RAM with a shared read-modify-write would

@@ -212,7 +212,7 @@ make formal BLOCK=bm PROP=addresses         # one proof at 2 inputs, 2 ports, 2 
 2 inputs, 2 ports, 2 priorities and 32 cells (`formal/bm/README.rst`): the
 answer bound and the free list's address ownership by k-induction, and
 address ownership on the top level, queue order and the counters as bounded
-checks of depth 20, 22 and 7. They pass in 536 s of CPU (`make formal
+checks of depth 20, 22 and 7. They pass in 508 s of CPU (`make formal
 BLOCK=bm`) and are not in CI yet, and neither are the block's coverage and
 its layout.
 
@@ -227,10 +227,10 @@ Measured results of the block, each with the make target that measured it
 | `enq_rsp` after the cell | at most 4 cycles | 4 cycles | `make test BLOCK=bm TEST=latency SEED=1` |
 | First `deq` after the eop | at most 9 cycles from the eop's transfer | at most 8 | `make test BLOCK=bm TEST=latency SEED=1` |
 | `pfc_tx` after the crossing `enq_rsp` | at most 6 cycles | at most 2 | `make test BLOCK=bm TEST=latency SEED=1` |
-| Losslessness, congested random traffic | no lossless drop over 1,000,000 cells | 0 lossless drops over 1,000,004 cells, 10,678 lossy packets dropped | `make test BLOCK=bm TEST=lossless SEED=1` |
+| Losslessness, congested random traffic | no lossless drop over 1,000,000 cells | 0 lossless drops over 1,000,003 cells, 10,668 lossy packets dropped | `make test BLOCK=bm TEST=lossless SEED=1` |
 | Credit input, 9,216-byte packets | line rate at the stated credits, lower below | 270 credits: 100.0 %; 108 credits: 77.0 % | `make test BLOCK=bm TEST=credit_rate SEED=1` |
 | Two blocks feeding each other, partitioning on | progress | 2,413 to 2,452 cells per 10,000 cycles into each local sink | `make test BLOCK=bm TEST=deadlock_partition SEED=1` |
-| Same, partition limit at the whole pool | the watchdog reports the deadlock | reported at cycle 11,902 | `make test BLOCK=bm TEST=deadlock_watchdog SEED=1` |
-| Clock at the ASAP7 slow corner, netlist as written | 2.5 ns | +85.1 ps | `make synth BLOCK=bm` |
-| Same, layout estimate | no negative slack | +1.0 ps | `make synth BLOCK=bm` |
-| Size at 8,192 cells | | 219,326 cells, 41,172 flops, 192 register-file macros, 86,599 um2 | `make synth BLOCK=bm` |
+| Same, partition limit at the whole pool | the watchdog reports the deadlock | reported at cycle 9,955 | `make test BLOCK=bm TEST=deadlock_watchdog SEED=1` |
+| Clock at the ASAP7 slow corner, netlist as written | 2.5 ns | worst -191.6 ps, total -24.9 ns (missed) | `make synth BLOCK=bm` |
+| Same, layout estimate | no negative slack | +12.2 ps | `make synth BLOCK=bm` |
+| Size at 8,192 cells | | 218,333 cells, 41,154 flops, 192 register-file macros, 86,560 um2 | `make synth BLOCK=bm` |
