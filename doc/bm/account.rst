@@ -282,6 +282,7 @@ Synthesis
 ---------
 
 Alone at the default size and the slow corner, with 0.5 ns of delay on
-every port, the unit meets 400 MHz with +79.6 ps to spare (22,578 cells,
-3,361 flops). The figures of the group and how they were taken are in
+every port, the unit meets 400 MHz with +41.1 ps to spare (23,215 cells,
+3,361 flops), on the path from the configuration input into the pool check
+of the snapshot stage. The figures of the group and how they were taken are in
 :doc:`ingress` ("Synthesis").

@@ -315,8 +315,8 @@ and so on), the units have:
 =================  ==========  ======  =====  ======  ===========
 Unit               Slack (ps)  Cells   Flops  Macros  Area (um2)
 =================  ==========  ======  =====  ======  ===========
-cs_bm_account      +79.6       22,578  3,361  0       3,538
-cs_bm_ingress      +166.1      5,963   1,549  0       865
+cs_bm_account      +41.1       23,215  3,361  0       3,606
+cs_bm_ingress      +373.3      5,857   1,533  0       854
 cs_bm_freelist     +820.2      2,342   409    64      17,939
 =================  ==========  ======  =====  ======  ===========
 
