@@ -64,6 +64,8 @@ module cs_bm_account
 
   op_record_t                 op_record_q;
   free_record_t               free_record_q;
+  op_record_t                 op_copy_q;
+  free_record_t               free_copy_q;
 
   // ---------------------------------------------------------------------------
   // Snapshot and decision stages
@@ -91,6 +93,8 @@ module cs_bm_account
       .free_prio_i    (free_prio_i),
       .op_record_i    (op_record_q),
       .free_record_i  (free_record_q),
+      .op_copy_i      (op_copy_q),
+      .free_copy_i    (free_copy_q),
       .op_record_o    (op_record),
       .free_record_o  (free_record)
   );
@@ -105,6 +109,20 @@ module cs_bm_account
     end else begin
       op_record_q   <= op_record;
       free_record_q <= free_record;
+    end
+  end
+
+  // Copy of the records for the release sums of a sop cut at once
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_copy_q   <= '0;
+      free_copy_q <= '0;
+    end else if (soft_reset_i) begin
+      op_copy_q   <= '0;
+      free_copy_q <= '0;
+    end else begin
+      op_copy_q   <= op_record;
+      free_copy_q <= free_record;
     end
   end
 
@@ -275,6 +293,10 @@ module cs_bm_account
     $error(
         "counter of input %0d, priority %0d below zero", free_record_q.input_idx, free_record_q.prio
     );
+
+  record_copy_a :
+  assert property (op_copy_q === op_record_q && free_copy_q === free_record_q)
+  else $error("copy of the records in flight differs");
 
   pool_range_a :
   assert property (pool_new >= 0 && pool_q <= conf_i.shared_size)

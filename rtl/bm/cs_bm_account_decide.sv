@@ -35,9 +35,11 @@ module cs_bm_account_decide
     input logic [INPUT_W-1:0] free_input_i,
     input logic [ PRIO_W-1:0] free_prio_i,
 
-    // Records in flight, and the records of this cycle
+    // Records in flight, a copy of them, and the records of this cycle
     input  op_record_t   op_record_i,
     input  free_record_t free_record_i,
+    input  op_record_t   op_copy_i,
+    input  free_record_t free_copy_i,
     output op_record_t   op_record_o,
     output free_record_t free_record_o
 );
@@ -591,6 +593,38 @@ module cs_bm_account_decide
   // hdr + spare and hdr + shared + spare tell how far the release reaches
   // into headroom and shared. These sums are formed beside the decision from
   // the over check, so the decision only selects.
+
+  // The sums read the records in flight from a copy of their registers and
+  // matches, to keep their load off the decision's nets.
+  logic op_match_input_copy_q;
+  logic op_match_copy_q;
+  logic free_match_input_copy_q;
+  logic free_match_copy_q;
+
+  always_ff @(posedge clk_i) begin
+    op_match_input_copy_q <= (target_input_q == target_input_i);
+    op_match_copy_q <= (target_input_q == target_input_i) && (target_prio_q == target_prio_i);
+    free_match_input_copy_q <= (free_input_i == target_input_i);
+    free_match_copy_q <= (free_input_i == target_input_i) && (free_prio_i == target_prio_i);
+  end
+
+  // Only the target's own terms are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  forward_t cut_forward;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic cut_free_reserved;
+
+  assign cut_forward = forward_matched(
+      op_copy_i,
+      free_copy_i,
+      op_match_input_copy_q,
+      op_match_copy_q,
+      free_match_input_copy_q,
+      free_match_copy_q
+  );
+  assign cut_free_reserved = cut_forward.free_occ && !cut_forward.free_shared
+      && !cut_forward.free_hdr;
+
   sum_t cut_spare_fit;
   sum_t cut_hdr_fit;
   sum_t cut_both_fit;
@@ -610,11 +644,11 @@ module cs_bm_account_decide
   assign cut_spare_fit = add_terms(
       '{
           check_over_q,
-          target_forward.occ,
-          ~target_forward.shared,
-          ~target_forward.hdr,
+          cut_forward.occ,
+          ~cut_forward.shared,
+          ~cut_forward.hdr,
           sum_t'(3),
-          minus_bit(target_free_reserved),
+          minus_bit(cut_free_reserved),
           '0,
           '0,
           '0,
@@ -626,11 +660,11 @@ module cs_bm_account_decide
   assign cut_hdr_fit = add_terms(
       '{
           check_over_q,
-          target_forward.occ,
-          ~target_forward.shared,
+          cut_forward.occ,
+          ~cut_forward.shared,
           base_hdr_q,
           sum_t'(2),
-          minus_bit(target_free_reserved | target_forward.free_hdr),
+          minus_bit(cut_free_reserved | cut_forward.free_hdr),
           '0,
           '0,
           '0,
@@ -642,11 +676,11 @@ module cs_bm_account_decide
   assign cut_both_fit = add_terms(
       '{
           check_over_q,
-          target_forward.occ,
+          cut_forward.occ,
           base_hdr_q,
           base_shared_q,
           sum_t'(1),
-          minus_bit(target_forward.free_occ),
+          minus_bit(cut_forward.free_occ),
           '0,
           '0,
           '0,
@@ -658,8 +692,8 @@ module cs_bm_account_decide
   assign cut_hdr_whole = add_terms(
       '{
           base_hdr_q,
-          target_forward.hdr,
-          minus_bit(target_forward.free_hdr),
+          cut_forward.hdr,
+          minus_bit(cut_forward.free_hdr),
           sum_t'(1),
           '0,
           '0,
@@ -702,10 +736,15 @@ module cs_bm_account_decide
   assign admit_hdr_if_hdr = cut_at_sop ? cut_hdr_if_hdr : remainder;
   assign admit_hdr_if_reserved = cut_at_sop ? hdr_delta : sum_t'(0);
 
-  assign admit_shared_delta = to_shared ? admit_shared_if_shared :
-      (to_hdr ? admit_shared_if_hdr : admit_shared_if_reserved);
-  assign admit_hdr_delta = to_hdr ? admit_hdr_if_hdr :
-      (to_shared ? admit_hdr_if_shared : admit_hdr_if_reserved);
+  // One-hot AND-OR, since the places are exclusive and a dropped sop's
+  // deltas are not written
+  logic to_reserved;
+
+  assign to_reserved = target_credit_q || fits_reserved;
+  assign admit_shared_delta = ({SUM_W{to_shared}} & admit_shared_if_shared)
+      | ({SUM_W{to_hdr}} & admit_shared_if_hdr) | ({SUM_W{to_reserved}} & admit_shared_if_reserved);
+  assign admit_hdr_delta = ({SUM_W{to_hdr}} & admit_hdr_if_hdr)
+      | ({SUM_W{to_shared}} & admit_hdr_if_shared) | ({SUM_W{to_reserved}} & admit_hdr_if_reserved);
 
   // Where a free on the target finds its cell after the cut sop
   logic cut_free_hdr;
@@ -846,6 +885,13 @@ module cs_bm_account_decide
   assert property (cut_at_sop |-> target_cells_q > CELLS_W'(1)
       && int'(release_count) == int'(target_cells_q) - 1)
   else $error("sop of %0d cells cut with a release of %0d", target_cells_q, release_count);
+
+  // Like the matches, the copies are not reset and hold X until the first
+  // cell is taken.
+  match_copy_a :
+  assert property (op_match_input_copy_q === op_match_input_q && op_match_copy_q === op_match_q
+      && free_match_input_copy_q === free_match_input_q && free_match_copy_q === free_match_q)
+  else $error("copy of the matches differs");
 
   free_counted_a :
   assert property (free_valid_i |-> free_occ_base > ((free_record.same && op_release_i
