@@ -165,8 +165,10 @@ For example, with ``MIN`` at 0, no headroom use and *m* cells in the shared
 pool, a 20-cell sop cut at once is decided with a remainder of 20, and the
 record adds one cell to ``shared``, ``in_shared`` and ``pool``. The sums are
 formed from the over check beside the decision, for every place the
-remainder can go, and the decision only selects among them. A dropped sop
-drops its release with it.
+remainder can go, and the decision only selects among them. They read the
+records in flight from a copy of the record registers and of their matches,
+so that their load stays off the nets of the decision. A dropped sop drops
+its release with it.
 
 Frees
 ~~~~~
@@ -254,6 +256,7 @@ The RTL asserts that:
   counted (beyond a release on its target in the same cycle);
 * no counter written goes below zero or an occupancy above ``num_cell``,
   and the pool use stays within the shared pool size;
+* the copy of the records in flight and of their matches equals them;
 * ``shared + hdr <= occ`` for every input and priority, the shared uses of
   an input add up to its ``in_shared``, the inputs add up to ``pool``, and a
   credit input has no shared or headroom use.
