@@ -240,14 +240,15 @@ there. These items are open.
   testbench changes: 26 passed, and ``err_sbe`` and ``err_dbe_free`` failed
   because the RAM fault tap does not flip the free FIFO's read data there).
 * Timing at 400 MHz is not met on the netlist as written. ``make synth
-  BLOCK=bm`` gives a worst slack of -191.6 ps and a total of -24.9 ns at the
-  slow corner, while the layout estimate meets the clock with 12.2 ps to
-  spare (218,333 cells, 41,154 flops). The paths that miss run from the free
+  BLOCK=bm`` gives a worst slack of -124.0 ps and a total of -32.1 ns at the
+  slow corner, while the layout estimate meets the clock with 40.1 ps to
+  spare (217,179 cells, 41,209 flops). The paths that miss run from the free
   record in flight through the admission decision into the ingress's packet
-  state (-191.6 ps) and into the operation record (-139.5 ps) and the input
-  check of the snapshot stage (-88.0 ps), and from a queue's state to the
-  packet-link RAM's write address (-57.0 ps). The last two do not pass
-  through the decision stage, so part of the miss is the spread between runs
+  state (-124.0 ps) and into the operation record (-55.9 ps), from a queue's
+  state to the packet-link RAM's write address (-80.2 ps) and to the head of
+  another port's queue (-22.4 ps), and from the free record into the
+  ingress's address held ahead (-9.4 ps). The queue paths do not pass
+  through the accounting, so part of the miss is the spread between runs
   that the engine's item above describes.
 * The control unit is about half of the block's cells, for its 192 32-bit
   counters, each with its own incrementer, and its two 4.7 kbit

@@ -152,14 +152,17 @@ goes to shared or headroom, ``spare = R - (n - 1) = over + 1`` is left after
 the release (1 if over is positive). The release takes headroom first, so
 the split follows the signs of three sums:
 
-=========================  =====================================================
-Sum                        Decides
-=========================  =====================================================
-``hdr - (n - 1)``          admitted to reserved or shared: how much headroom
-                           the release takes
-``hdr + spare``            admitted to headroom: what is left of it
-``hdr + shared + spare``   whether the release empties ``shared``
-=========================  =====================================================
+============================  ==================================================
+Sum                           Decides
+============================  ==================================================
+``hdr - (n - 1)``             admitted to reserved or shared: how much headroom
+                              the release takes
+``hdr + shared - (n - 1)``    admitted to reserved: whether the release empties
+                              ``shared``
+``hdr + spare``               admitted to headroom: what is left of it
+``hdr + shared + spare``      admitted to shared or headroom: whether the
+                              release empties ``shared``
+============================  ==================================================
 
 For example, with ``MIN`` at 0, no headroom use and *m* cells in the shared
 pool, a 20-cell sop cut at once is decided with a remainder of 20, and the
@@ -285,7 +288,7 @@ Synthesis
 ---------
 
 Alone at the default size and the slow corner, with 0.5 ns of delay on
-every port, the unit meets 400 MHz with +41.1 ps to spare (23,215 cells,
-3,361 flops), on the path from the configuration input into the pool check
-of the snapshot stage. The figures of the group and how they were taken are in
+every port, the unit meets 400 MHz with +0.3 ps to spare (23,470 cells,
+3,416 flops), on the path from the free record in flight into the input
+check of the snapshot stage. The figures of the group and how they were taken are in
 :doc:`ingress` ("Synthesis").

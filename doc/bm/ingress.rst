@@ -198,8 +198,8 @@ admission of a sop, or the release of a cut packet's cells that were never
 stored. A cut or a sop inside a stored packet releases ``cells - stored``
 at once. A packet cut at its own sop sends both in one operation, the
 admission with the release of its ``cells - 1`` other cells, and the
-accounting applies the release only if the sop is admitted. So the arbiter
-takes a cell in every cycle, cut sops included.
+accounting applies the release only if the sop is admitted. The arbiter
+therefore takes a cell in every cycle while one is queued.
 
 The target of an operation goes to the accounting a cycle ahead: the
 cell's own priority for an admission, the packet's priority for a release,
@@ -315,7 +315,7 @@ and so on), the units have:
 =================  ==========  ======  =====  ======  ===========
 Unit               Slack (ps)  Cells   Flops  Macros  Area (um2)
 =================  ==========  ======  =====  ======  ===========
-cs_bm_account      +41.1       23,215  3,361  0       3,606
+cs_bm_account      +0.3        23,470  3,416  0       3,653
 cs_bm_ingress      +373.3      5,857   1,533  0       854
 cs_bm_freelist     +820.2      2,342   409    64      17,939
 =================  ==========  ======  =====  ======  ===========
