@@ -31,10 +31,11 @@ input)              source keeps the channel's credits (never more than
                     for the pause time in its own quanta, resumes at a time of
                     0, and follows every refresh. A partner set to ignore PFC
                     drops the requests instead and counts the packets it starts
-                    while told XOFF. As a credit sender it keeps its own count
-                    per priority, replaced by ``set`` and raised by increments
-                    after a set delay, and starts a packet only with credits
-                    for all of its cells. It sends a cell without sop with the
+                    while told XOFF. The rest of an open packet can be sent
+                    while its priority is paused. As a credit sender it keeps
+                    its own count per priority, replaced by ``set`` and raised
+                    by increments after a set delay, and starts a packet only
+                    with credits for all of its cells. It sends a cell without sop with the
                     priority of its previous packet, because the block may join
                     the cell to that packet and return its credit there.
 Ports (one per      A transmit FIFO of set depth (at most 255) that grants its
@@ -85,9 +86,14 @@ headroom term, one queue per port and priority, the packet being sent on
 each port, the counters, the error log with its depth, ``IRQ_STATUS`` and
 the credits owed to each credit input. The staged and active sets are the
 registers 0x100 to 0x6FF, and ``CONFIG_APPLY`` computes the check bits from
-them.
+them. A packet cut at its sop is decided for all of its cells, and the model
+then adds only its stored cell, to the reserved pool when the decision took a
+reserved cell and otherwise to the pool of the remainder. For example, with
+19 headroom cells held on the same input and priority, a 20-cell packet cut
+at its sop that the shared pool takes leaves the headroom at 19 and the
+shared use at 1, where a release headroom first would have left 0 and 20.
 
-The interface leaves four windows, and the model handles each as follows.
+The interface leaves five windows, and the model handles each as follows.
 
 * Admission window. A release whose ``deq`` came in the cycle of a sop's
   ``enq_rsp`` or the one before may count in its decision or not. The model
@@ -96,7 +102,8 @@ The interface leaves four windows, and the model handles each as follows.
   error when none does. When the choices agree on the flag but leave
   different counters, it keeps the count that the block used last time the
   flag told them apart, and counts the case as guessed. Every test prints
-  both counts.
+  both counts. For a packet cut at its sop, each release so counts wholly
+  before or wholly after the sop's one update.
 * ``CONFIG_APPLY``. The model applies a set, and takes its ``BST_BUSY``
   state, in the cycle the command is taken. Tests that apply a set under
   load hold the counters still around the command (no cells in, every queue
@@ -110,11 +117,32 @@ The interface leaves four windows, and the model handles each as follows.
   boundary and no pause touched it for four cycles, or when its own queue
   was paused by a transfer two or more cycles before with ``t_ns`` still
   below the pause's end.
+* Stall of an open packet. The limit is exact at the pins, on every input,
+  PFC or credit, lossless or lossy. With E the cycle of the ``enq_rsp`` of
+  the input's last cell, the model ends the packet as stalled in cycle
+  E + ``STALL`` - 3 unless a cell of the input was presented in
+  E + ``STALL`` - 4 or earlier. It counts ``MALFORMED`` and logs
+  ``MAL_STALL`` in that cycle, and later cells of the input are discarded up
+  to the next sop without a count, with credit returns on a credit input.
+  The append of the stored cells as a bad packet and the release of the rest
+  of the reservation may land in any cycle up to the bound
+  E + ``STALL`` + 8 + ``num_input``, so the model holds them until the pins
+  show them: the stored sop on ``deq`` (also ahead of packets that the model
+  appended after the end), a ``pfc_tx`` that only the release explains, or a
+  sop whose drop flag only the release explains. Three cycles after the
+  bound, when every later sop must count the release, the model applies it
+  itself. A sop decided before that whose drop flag fits either way is
+  decided without the release, and is counted as guessed when the release
+  would have sent it to another pool. A block that misses the end shows up
+  as stored cells that the model expected discarded, or as a bad packet that
+  never leaves. Every test prints each end, and at its close the ends, those
+  applied at the bound and the guesses.
 
 Latency bounds are checked on every transfer where the interface gives one:
 ``enq_rsp`` no sooner than four cycles after the cell (exactly four in
 ``latency``), ``pfc_tx`` with the new XOFF at most six cycles after the
-``enq_rsp`` of the sop that made it true, a refresh within ``REFRESH_NS``
+``enq_rsp`` of the sop that made it true (an XOFF that new levels from
+``CONFIG_APPLY`` raise has no bound), a refresh within ``REFRESH_NS``
 (plus 100 ns) while XOFF holds, and in ``latency`` and
 ``err_pfc_disabled`` the sop on ``deq`` at most nine cycles after the eop was
 presented.
@@ -126,8 +154,10 @@ Sizes: the targets stated for the block (throughput, losslessness) and the
 one test whose pools need more than 1,024 cells (``config_edges``) run at the
 full size. Directed tests run at the layout size, which has the same fields
 and pipeline with fewer cells, so a run there is cheaper. Indices above the
-configured counts and a full log of four entries need the small size. The
-deadlock pair runs two blocks at the layout size.
+configured counts and a full log of four entries need the small size.
+``err_cut_xoff`` runs at all three sizes, because its largest packet and
+pools change with the size. The deadlock pair runs two blocks at the layout
+size.
 
 .. list-table::
    :header-rows: 1
@@ -240,10 +270,85 @@ deadlock pair runs two blocks at the layout size.
        the next sop takes without counting), cut, long, sop inside a stored
        and inside a dropped packet.
    * - ``err_cut_xoff``
-     - layout
-     - A lossy 20-cell packet cut at its sop on an input whose lossless
-       priority watches T_H_N at 20: the 19 cells it did not store go back
-       at once, so no XOFF is raised and no ``pfc_tx`` goes out.
+     - layout, small, full
+     - Packets of n = 2, 3 and the largest number of cells, cut at their
+       sop, behind m = 0, 1 or 2 stored one-cell packets of the same input,
+       on a paused port. A lossy packet with T_H_N at m + n, which a
+       lossless priority of the input watches: ``INPUT_SHARED`` read back
+       to back never exceeds m + 1, no ``pfc_tx`` goes out and
+       ``XOFF_COUNT`` stays the same. A lossless packet sent to headroom
+       with ``HEADROOM`` at m + n, after a soft reset: ``HEADROOM_USE``
+       never exceeds m + 1 and ``HEADROOM_PEAK`` reads m + 1. Three more
+       cases, where a 20-cell packet of priority 3 (the largest of priority
+       1 at the small size) lands beside cells of another pool of its input
+       and priority: beside headroom cells, taken by the shared pool with
+       the pool at T_H - 20, so the stored cell must join the shared pool
+       and no input may go to XOFF; beside shared cells, sent to headroom
+       by T_H_N; and with part of ``MIN`` in use, so the stored cell is a
+       reserved one and neither pool moves. They read ``POOL_USE``,
+       ``SHARED_USE``, ``HEADROOM_USE``, ``INPUT_SHARED``, ``OCCUPANCY``,
+       ``HEADROOM_PEAK`` and ``XOFF_COUNT`` and count the PFC requests of
+       every input. Each packet then leaves as one bad cell, and the address
+       check ends the test.
+   * - ``stall_headroom``
+     - full, layout, small
+     - The sop of a three-cell packet of lossless priority 0 on input 0 and
+       then nothing of it, admitted to headroom (T_H_N at 2, every XOFF and
+       XON level at the pool size, ``PAUSE_QUANTA`` 1,000, ``REFRESH_NS``
+       3,000), and a partner that obeys PFC with a one-cell packet waiting.
+       The stall returns the two unstored cells and the stored sop leaves on
+       ``deq`` as a one-cell bad packet at its address, no earlier than
+       E + ``STALL`` - 3 and at most 16 cycles after the bound. XON follows
+       it, no more refreshes go out than fit before then, and the partner's
+       packet is delivered. ``HEADROOM_USE``, ``INPUT_SHARED`` and
+       ``OCCUPANCY`` read 0, ``MALFORMED(0)`` 1 and the log holds one
+       ``BERR_MALFORMED`` entry of kind ``MAL_STALL`` for input 0 and
+       priority 0.
+   * - ``stall_shared``
+     - full, layout, small
+     - The same with no headroom and T_H_N at 3, so the three cells are
+       taken from the shared pool and the input's shared use holds the XOFF.
+   * - ``stall_cell``
+     - layout, small
+     - The open packet of ``stall_headroom`` continued by its second and
+       third cells, each presented in E + ``STALL`` - 4 of the cell before,
+       the last cycle that keeps the packet (checked by an ``enq_rsp`` four
+       cycles later): both are stored, the packet ends good at its eop, and
+       nothing is counted or logged.
+   * - ``stall_cell_late``
+     - layout, small
+     - The same with the second cell presented in E + ``STALL`` - 3 and the
+       eop behind it. Both are discarded without a count, and the checks of
+       ``stall_headroom`` follow.
+   * - ``stall_lossy``
+     - full, layout, small
+     - Input 0 has every priority lossy, and its open three-cell packet
+       fills the shared pool to T_H = 3, which puts the lossless priority 0
+       of input 1 in XOFF. No ``pfc_tx`` goes to input 0. The stall returns
+       the two unstored cells, input 1 gets its XON no earlier than
+       E + ``STALL`` - 3 and its waiting packet is delivered, and input 0's
+       stored sop leaves as a bad packet, with the register checks of
+       ``stall_headroom``.
+   * - ``stall_credit``
+     - layout, small
+     - A credit input's sender sends the sop of a three-cell packet, breaks
+       off, and sends the other two cells after the limit. Both are
+       discarded, the sop leaves as a bad packet, every credit comes back
+       (the sender holds ``CREDITS`` at rest) and ``CREDIT_VIOL`` reads 0.
+   * - ``stall_disabled``
+     - layout, small
+     - ``INPUT_ENABLE`` cleared just after the sop of an open packet was
+       answered, before the count runs out, and the sender stops. The
+       packet ends as stalled as on an enabled input and
+       ``DISABLED_DROPS(0)`` reads 0. Enabled again, the input takes a
+       packet as usual.
+   * - ``stall_inputs``
+     - layout, small
+     - Every input presents the sop of a three-cell lossy packet in the same
+       cycle and stops. The takes come one per cycle, and every stored sop
+       leaves on ``deq`` once, bad, between its own E + ``STALL`` - 3 and
+       ``num_input`` + 16 cycles after its bound. Every ``MALFORMED`` reads 1
+       and ``POOL_USE`` 0.
    * - ``err_index``
      - small
      - Priority or port at or above the count: ``MAL_INDEX``.
@@ -304,6 +409,14 @@ deadlock pair runs two blocks at the layout size.
      - full, layout, small
      - The same mixes with those two patterns as well: packets cut at their
        sop and one-cell packets that run long. Four seeds, one from X.
+   * - ``random_mix_stall``
+     - full, layout, small
+     - The mixes of ``random_mix`` with 6 % more packets left open. After
+       each open packet the sender waits ``STALL`` - 8 to ``STALL`` + 8
+       cycles from the presentation of its last cell, so the next sop falls
+       on either side of the limit. Five seeds. The other mixes predict no
+       stall end (their senders go on with the next sop at once), which
+       their runs confirm.
    * - ``smoke``
      - layout
      - Four packets on every input, from 64 to 9,216 bytes; also from X.
@@ -443,20 +556,45 @@ second including the reference.
 Failing tests
 -------------
 
-Two lines of the suite fail, and each stays in it. ``dv/bm/tests/findings.txt``
+The lines below fail, are marked ``known`` in the suite and stay in it. ``dv/bm/tests/findings.txt``
 gives every case with its stimulus, expectation and what was seen.
 
 =================================  =============================================
 Line                               Reason
 =================================  =============================================
-``top err_cut_xoff 1 layout``      F6: a packet cut at its sop cell raises
-                                   XOFF for a cycle, because the block counts
-                                   its unstored cells before it releases them
-``top random_mix 3 layout x``      F5: a lower priority starts 4 cycles after
-                                   a higher queue's pause has run out; the
-                                   chapter bounds the start of a pause but not
-                                   its end
+``top err_cut_xoff 1 layout``,     F6: a packet cut at its sop cell raises
+``2 small`` and ``3 full``         XOFF for a cycle and leaves its full length
+                                   in ``HEADROOM_PEAK``, because the block
+                                   counts its unstored cells before it
+                                   releases them. The release takes headroom
+                                   cells first, so beside 19 headroom cells
+                                   a cut packet in the shared pool fills it
+                                   to ``T_H`` and puts every input in XOFF
+``top stall_headroom 1 full``,     F7: the block has no stall limit and ends an
+``1 layout`` and ``1 small``       open packet only at the input's next cell,
+                                   so nothing leaves on ``deq`` and the test
+                                   reports the missing bad packet and
+                                   ``MALFORMED(0)`` at 0
+``top stall_shared 1 full``,       the same, with the cells in the shared pool
+``1 layout`` and ``1 small``
+``top stall_lossy 1 full``,        the same, and input 1 gets no XON
+``1 layout`` and ``1 small``
+``top stall_cell_late 1 layout``   the same, and the cells presented in
+and ``1 small``                    E + ``STALL`` - 3 are stored
+``top stall_credit 1 layout``      the same, and the cells sent after the
+and ``1 small``                    limit are stored
+``top stall_disabled 1 layout``    the same
+and ``1 small``
+``top stall_inputs 1 layout``      the same on every input
+and ``1 small``
+``top random_mix_stall``, all      the first stall end that the model
+five seeds                         predicts is missing, and the next sop of
+                                   that input is dropped
 =================================  =============================================
+
+The stall lines are F7 in the findings. ``top random_mix 3 layout x``, which
+showed F5, passes on the present RTL and bench. F5 stays open because the
+chapter still bounds the start of a pause but not its end.
 
 Not run
 -------
@@ -465,9 +603,7 @@ The SVA twins of the proofs (``dv/bm/sva``, ``formal/bm/README.rst``) are
 built into four suite lines, marked ``sva``: ``latency``, ``reset_traffic``
 and two random mixes. Line and branch coverage has not been measured. In Verilator (``SIM=verilator``) the 28
 layout lines of the suite were run once, with the bench as it stood before
-``err_cut_xoff`` and ``random_mix_sop_faults`` were added: 26 passed,
-``random_mix 3 layout x`` among them, since Verilator draws other random
-values from the same seed.
+``err_cut_xoff`` and ``random_mix_sop_faults`` were added: 26 passed, and
 ``err_sbe`` and ``err_dbe_free`` failed there. The free FIFO's RAM tap never
 flipped a bit in ``err_sbe``, and in ``err_dbe_free`` its flip showed up as
 a cell-link error, so the taps (a bind with a class inside the module, and a
