@@ -34,8 +34,8 @@ module cs_bm_account
     // Cells the operation releases, with the target
     input logic         [CELLS_W-1:0] release_cells_i,
 
-    // Decision stage. Both bits mark a sop cut at once, whose release of
-    // n - 1 cells goes into the admission's own record.
+    // Decision stage. Both bits mark a sop cut at once, which counts only its
+    // stored cell.
     input  logic            op_admit_i,
     input  logic            op_release_i,
     output cs_bm_decision_t decision_o,
@@ -64,8 +64,6 @@ module cs_bm_account
 
   op_record_t                 op_record_q;
   free_record_t               free_record_q;
-  op_record_t                 op_copy_q;
-  free_record_t               free_copy_q;
 
   // ---------------------------------------------------------------------------
   // Snapshot and decision stages
@@ -93,8 +91,6 @@ module cs_bm_account
       .free_prio_i    (free_prio_i),
       .op_record_i    (op_record_q),
       .free_record_i  (free_record_q),
-      .op_copy_i      (op_copy_q),
-      .free_copy_i    (free_copy_q),
       .op_record_o    (op_record),
       .free_record_o  (free_record)
   );
@@ -109,20 +105,6 @@ module cs_bm_account
     end else begin
       op_record_q   <= op_record;
       free_record_q <= free_record;
-    end
-  end
-
-  // Copy of the records for the release sums of a sop cut at once
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      op_copy_q   <= '0;
-      free_copy_q <= '0;
-    end else if (soft_reset_i) begin
-      op_copy_q   <= '0;
-      free_copy_q <= '0;
-    end else begin
-      op_copy_q   <= op_record;
-      free_copy_q <= free_record;
     end
   end
 
@@ -293,10 +275,6 @@ module cs_bm_account
     $error(
         "counter of input %0d, priority %0d below zero", free_record_q.input_idx, free_record_q.prio
     );
-
-  record_copy_a :
-  assert property (op_copy_q === op_record_q && free_copy_q === free_record_q)
-  else $error("copy of the records in flight differs");
 
   pool_range_a :
   assert property (pool_new >= 0 && pool_q <= conf_i.shared_size)

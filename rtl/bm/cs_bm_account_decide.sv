@@ -2,7 +2,8 @@
 // the counters of the next operation's target and sums the admission checks of
 // the cell taken now, and the decision stage adds in the records still in
 // flight, decides a sop and forms the records that the write stage applies a
-// cycle later. A sop cut at once is admitted and released in one record.
+// cycle later. A sop cut at once is decided for all its cells and counts
+// only the stored one.
 module cs_bm_account_decide
   import cs_bm_pkg::*;
   import cs_bm_account_pkg::*;
@@ -35,11 +36,9 @@ module cs_bm_account_decide
     input logic [INPUT_W-1:0] free_input_i,
     input logic [ PRIO_W-1:0] free_prio_i,
 
-    // Records in flight, a copy of them, and the records of this cycle
+    // Records in flight, and the records of this cycle
     input  op_record_t   op_record_i,
     input  free_record_t free_record_i,
-    input  op_record_t   op_copy_i,
-    input  free_record_t free_copy_i,
     output op_record_t   op_record_o,
     output free_record_t free_record_o
 );
@@ -493,9 +492,9 @@ module cs_bm_account_decide
   assign decision_o.admit = admit;
   assign decision_o.kind = admit_kind;
 
-  // Release of a cut packet's cells, headroom first, then shared, then
-  // reserved. A free on the same target in this cycle goes after it.
-  logic cut_at_sop;
+  // Release of the cells a cut packet did not store, headroom first, then
+  // shared, then reserved. A free on the same target in this cycle goes after
+  // it.
   sum_t release_count;
   sum_t hdr_left;
   sum_t both_left;
@@ -507,7 +506,6 @@ module cs_bm_account_decide
   sum_t hdr_delta;
   sum_t shared_delta;
 
-  assign cut_at_sop = op_admit_i && op_release_i;
   assign release_count = release_count_q;
 
   assign target_occ = base_occ_q + target_forward.occ - sum_t'(target_forward.free_occ);
@@ -586,182 +584,24 @@ module cs_bm_account_decide
   assign shared_delta = (hdr_left >= 0) ? sum_t'(0) : ((both_left >= 0) ? hdr_left :
                                                        neg_target_shared);
 
-  // Sop cut at once. Its n - 1 unstored cells leave right after the n
-  // admitted ones, in one record of the net change (occ grows by one). Of a
-  // remainder R placed in shared or headroom, spare = R - (n - 1) = over + 1
-  // is left after the release (1 when over > 0), and the signs of
-  // hdr + spare and hdr + shared + spare tell how far the release reaches
-  // into headroom and shared. These sums are formed beside the decision from
-  // the over check, so the decision only selects.
-
-  // The sums read the records in flight from a copy of their registers and
-  // matches, to keep their load off the decision's nets.
-  logic op_match_input_copy_q;
-  logic op_match_copy_q;
-  logic free_match_input_copy_q;
-  logic free_match_copy_q;
-
-  always_ff @(posedge clk_i) begin
-    op_match_input_copy_q <= (target_input_q == target_input_i);
-    op_match_copy_q <= (target_input_q == target_input_i) && (target_prio_q == target_prio_i);
-    free_match_input_copy_q <= (free_input_i == target_input_i);
-    free_match_copy_q <= (free_input_i == target_input_i) && (free_prio_i == target_prio_i);
-  end
-
-  // Only the target's own terms are read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  forward_t cut_forward;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic cut_free_reserved;
-
-  assign cut_forward = forward_matched(
-      op_copy_i,
-      free_copy_i,
-      op_match_input_copy_q,
-      op_match_copy_q,
-      free_match_input_copy_q,
-      free_match_copy_q
-  );
-  assign cut_free_reserved = cut_forward.free_occ && !cut_forward.free_shared
-      && !cut_forward.free_hdr;
-
-  sum_t cut_spare_fit;
-  sum_t cut_hdr_fit;
-  sum_t cut_both_fit;
-  sum_t cut_hdr_whole;
-  logic over_positive;
-  sum_t cut_spare;
-  sum_t cut_hdr_left;
-  logic cut_hdr_kept;
-  logic cut_hdr_positive;
-  logic cut_both_kept;
-  logic cut_both_positive;
-  sum_t cut_below;
-  sum_t cut_shared_if_shared;
-  sum_t cut_hdr_if_hdr;
-  sum_t cut_shared_if_hdr;
-
-  assign cut_spare_fit = add_terms(
-      '{
-          check_over_q,
-          cut_forward.occ,
-          ~cut_forward.shared,
-          ~cut_forward.hdr,
-          sum_t'(3),
-          minus_bit(cut_free_reserved),
-          '0,
-          '0,
-          '0,
-          '0,
-          '0,
-          '0
-      }
-  );
-  assign cut_hdr_fit = add_terms(
-      '{
-          check_over_q,
-          cut_forward.occ,
-          ~cut_forward.shared,
-          base_hdr_q,
-          sum_t'(2),
-          minus_bit(cut_free_reserved | cut_forward.free_hdr),
-          '0,
-          '0,
-          '0,
-          '0,
-          '0,
-          '0
-      }
-  );
-  assign cut_both_fit = add_terms(
-      '{
-          check_over_q,
-          cut_forward.occ,
-          base_hdr_q,
-          base_shared_q,
-          sum_t'(1),
-          minus_bit(cut_forward.free_occ),
-          '0,
-          '0,
-          '0,
-          '0,
-          '0,
-          '0
-      }
-  );
-  assign cut_hdr_whole = add_terms(
-      '{
-          base_hdr_q,
-          cut_forward.hdr,
-          minus_bit(cut_forward.free_hdr),
-          sum_t'(1),
-          '0,
-          '0,
-          '0,
-          '0,
-          '0,
-          '0,
-          '0,
-          '0
-      }
-  );
-
-  assign over_positive = (over > 0);
-  assign cut_spare = over_positive ? sum_t'(1) : cut_spare_fit;
-  assign cut_hdr_left = over_positive ? cut_hdr_whole : cut_hdr_fit;
-  assign cut_hdr_kept = over_positive || (cut_hdr_fit >= 0);
-  assign cut_hdr_positive = over_positive || (cut_hdr_fit > 0);
-  assign cut_both_kept = over_positive || (cut_both_fit >= 0);
-  assign cut_both_positive = over_positive || (cut_both_fit > 0);
-
-  assign cut_below = cut_both_kept ? cut_hdr_left : neg_target_shared;
-  assign cut_shared_if_shared = (hdr_left >= 0) ? remainder : cut_below;
-  assign cut_hdr_if_hdr = cut_hdr_kept ? cut_spare : neg_target_hdr;
-  assign cut_shared_if_hdr = cut_hdr_kept ? sum_t'(0) : cut_below;
-
-  // Deltas of an admission for each place, selected by the decision last
-  sum_t admit_shared_if_shared;
-  sum_t admit_shared_if_hdr;
-  sum_t admit_shared_if_reserved;
-  sum_t admit_hdr_if_shared;
-  sum_t admit_hdr_if_hdr;
-  sum_t admit_hdr_if_reserved;
+  // Admission deltas. A sop cut at once counts its stored cell alone, in the
+  // reserved pool when the decision took a reserved cell (over < 0) and
+  // otherwise where its remainder went.
+  logic cut_at_sop;
+  logic reserved_taken;
+  sum_t placed;
   sum_t admit_shared_delta;
   sum_t admit_hdr_delta;
+  logic placed_shared;
+  logic placed_hdr;
 
-  assign admit_shared_if_shared = cut_at_sop ? cut_shared_if_shared : remainder;
-  assign admit_shared_if_hdr = cut_at_sop ? cut_shared_if_hdr : sum_t'(0);
-  assign admit_shared_if_reserved = cut_at_sop ? shared_delta : sum_t'(0);
-  assign admit_hdr_if_shared = cut_at_sop ? hdr_delta : sum_t'(0);
-  assign admit_hdr_if_hdr = cut_at_sop ? cut_hdr_if_hdr : remainder;
-  assign admit_hdr_if_reserved = cut_at_sop ? hdr_delta : sum_t'(0);
-
-  // One-hot AND-OR, since the places are exclusive and a dropped sop's
-  // deltas are not written
-  logic to_reserved;
-
-  assign to_reserved = target_credit_q || fits_reserved;
-  assign admit_shared_delta = ({SUM_W{to_shared}} & admit_shared_if_shared)
-      | ({SUM_W{to_hdr}} & admit_shared_if_hdr) | ({SUM_W{to_reserved}} & admit_shared_if_reserved);
-  assign admit_hdr_delta = ({SUM_W{to_hdr}} & admit_hdr_if_hdr)
-      | ({SUM_W{to_shared}} & admit_hdr_if_shared) | ({SUM_W{to_reserved}} & admit_hdr_if_reserved);
-
-  // Where a free on the target finds its cell after the cut sop
-  logic cut_free_hdr;
-  logic cut_free_shared;
-
-  always_comb begin
-    if (to_hdr) begin
-      cut_free_hdr = cut_hdr_positive;
-      cut_free_shared = !cut_hdr_positive && cut_both_positive;
-    end else if (to_shared) begin
-      cut_free_hdr = (hdr_left > 0);
-      cut_free_shared = (hdr_left <= 0) && cut_both_positive;
-    end else begin
-      cut_free_hdr = (hdr_left > 0);
-      cut_free_shared = (hdr_left <= 0) && (both_left > 0);
-    end
-  end
+  assign cut_at_sop = op_admit_i && op_release_i;
+  assign reserved_taken = over[SUM_W-1];
+  assign placed = cut_at_sop ? plus_bit(!reserved_taken) : remainder;
+  assign admit_shared_delta = {SUM_W{to_shared}} & placed;
+  assign admit_hdr_delta = {SUM_W{to_hdr}} & placed;
+  assign placed_shared = to_shared && !(cut_at_sop && reserved_taken);
+  assign placed_hdr = to_hdr && !(cut_at_sop && reserved_taken);
 
   // Free split. A free needs no pool term and no shared use of its input.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -848,16 +688,13 @@ module cs_bm_account_decide
     free_record.prio = free_prio_i;
     // A free on the target of this cycle's operation is released after it,
     // as the decision did not count the free.
-    if (free_record.same && cut_at_sop) begin
-      free_record.from_hdr = cut_free_hdr;
-      free_record.from_shared = cut_free_shared;
-    end else if (free_record.same && op_release_i) begin
+    if (free_record.same && op_release_i && !op_admit_i) begin
       free_record.from_hdr = (hdr_left > 0);
       free_record.from_shared = (hdr_left <= 0) && (both_left > 0);
     end else begin
-      free_record.from_hdr = !free_hdr_zero || (free_record.same && to_hdr);
+      free_record.from_hdr = !free_hdr_zero || (free_record.same && placed_hdr);
       free_record.from_shared = !free_record.from_hdr
-          && (!free_shared_zero || (free_record.same && to_shared));
+          && (!free_shared_zero || (free_record.same && placed_shared));
     end
     free_record.occ = COUNT_W'(free_occ_base);
     free_record.shared = free_shared_base;
@@ -881,17 +718,9 @@ module cs_bm_account_decide
   assert property (op_release_i && !op_admit_i |-> release_count <= target_occ)
   else $error("release of %0d cells beyond the occupancy", release_count);
 
-  cut_release_a :
-  assert property (cut_at_sop |-> target_cells_q > CELLS_W'(1)
-      && int'(release_count) == int'(target_cells_q) - 1)
-  else $error("sop of %0d cells cut with a release of %0d", target_cells_q, release_count);
-
-  // Like the matches, the copies are not reset and hold X until the first
-  // cell is taken.
-  match_copy_a :
-  assert property (op_match_input_copy_q === op_match_input_q && op_match_copy_q === op_match_q
-      && free_match_input_copy_q === free_match_input_q && free_match_copy_q === free_match_q)
-  else $error("copy of the matches differs");
+  cut_cells_a :
+  assert property (cut_at_sop |-> target_cells_q > CELLS_W'(1))
+  else $error("sop of %0d cells cut at once", target_cells_q);
 
   free_counted_a :
   assert property (free_valid_i |-> free_occ_base > ((free_record.same && op_release_i
