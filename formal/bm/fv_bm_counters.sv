@@ -239,8 +239,8 @@ module fv_bm_counters
     op_cells_q   <= next_cells_q;
   end
 
-  // A sop cut at once is an admission that carries the release of all its
-  // cells but the sop
+  // A sop cut at once is presented as the ingress does, as an admission that
+  // names the cells it did not store
   assign op_admit   = op_kind_q == OP_ADMIT || op_kind_q == OP_CUT;
   assign op_release = op_kind_q == OP_RELEASE || op_kind_q == OP_CUT;
   // A release names its cells with its target, one cycle ahead, and the
@@ -318,6 +318,7 @@ module fv_bm_counters
     logic                   lossless;
     sum_t                   reserved;
     sum_t                   over;
+    sum_t                   placed;
     logic                   shared_ok;
     logic                   hdr_ok;
     logic [    COUNT_W-1:0] release_left;
@@ -344,6 +345,7 @@ module fv_bm_counters
     over        = reserved + sum_t'(op_cells_q) - widen(conf_i.reserved[ti][tp]);
     shared_ok   = 1'b0;
     hdr_ok      = 1'b0;
+    placed      = '0;
 
     // Admission: reserved cells first, then the shared pool, then headroom,
     // with the remainder never split
@@ -356,24 +358,27 @@ module fv_bm_counters
         hdr_ok = lossless && widen(hdr_q[ti][tp]) + over <= widen(conf_i.headroom[ti][tp]);
         admit = over <= 0 || shared_ok || hdr_ok;
       end
+      // A sop cut at once counts its stored cell alone, in the reserved pool
+      // if any of its n cells fit there (over < n), else where the rest went
+      placed = (op_kind_q == OP_CUT) ? sum_t'(over >= sum_t'(op_cells_q)) : over;
       if (admit) begin
-        occ_d[ti][tp] = occ_d[ti][tp] + COUNT_W'(op_cells_q);
+        occ_d[ti][tp] = occ_d[ti][tp]
+            + ((op_kind_q == OP_CUT) ? COUNT_W'(1) : COUNT_W'(op_cells_q));
         if (!credit && over > 0) begin
           if (shared_ok) begin
-            shared_d[ti][tp] = shared_d[ti][tp] + COUNT_W'(over);
-            in_shared_d[ti]  = in_shared_d[ti] + COUNT_W'(over);
-            pool_d           = pool_d + COUNT_W'(over);
+            shared_d[ti][tp] = shared_d[ti][tp] + COUNT_W'(placed);
+            in_shared_d[ti]  = in_shared_d[ti] + COUNT_W'(placed);
+            pool_d           = pool_d + COUNT_W'(placed);
           end else begin
-            hdr_d[ti][tp] = hdr_d[ti][tp] + COUNT_W'(over);
+            hdr_d[ti][tp] = hdr_d[ti][tp] + COUNT_W'(placed);
           end
         end
       end
     end
 
     // Release of the cells a packet did not store: headroom first, then
-    // shared, then reserved. A sop cut at once releases after its admission,
-    // and only if it was admitted.
-    if (op_kind_q == OP_RELEASE || (op_kind_q == OP_CUT && admit)) begin
+    // shared, then reserved
+    if (op_kind_q == OP_RELEASE) begin
       release_left = COUNT_W'(release_q);
       from_hdr = (hdr_d[ti][tp] < release_left) ? hdr_d[ti][tp] : release_left;
       release_left = release_left - from_hdr;

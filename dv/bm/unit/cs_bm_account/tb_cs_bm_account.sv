@@ -3,7 +3,7 @@ module tb_cs_bm_account;
   import cs_bm_pkg::*;
 
   localparam int CONFIGS = 2;
-  localparam int COVER_POINTS = 19;
+  localparam int COVER_POINTS = 20;
   localparam int CYCLES_PER_PHASE = 40000;
   localparam int RESET_CYCLES = 3;
   localparam int COVER_MIN = 20;
@@ -87,8 +87,8 @@ module tb_cs_bm_account;
                reached[i][11], reached[i][12], reached[i][13], "on from headroom alone %0d",
                reached[i][14]);
       $display("  sops cut at once: to reserved %0d, to shared %0d, to headroom %0d, ",
-               reached[i][15], reached[i][16], reached[i][17], "with a free on the target %0d",
-               reached[i][18]);
+               reached[i][15], reached[i][16], reached[i][17], "with a free on the target %0d, ",
+               reached[i][18], "to reserved with the rest placed %0d", reached[i][19]);
       total_errors += errors[i];
       for (int k = 0; k < COVER_POINTS; k++) begin
         if (reached[i][k] < COVER_MIN) begin

@@ -1,13 +1,13 @@
 // Random admissions, releases, sops cut at once and frees on one
 // cs_bm_account against a counter model that follows the admission and release
-// rules cell by cell. The bench drives the unit as the ingress does: the target
+// rules cell by cell, and counts a sop cut at once with its stored cell only. The bench drives the unit as the ingress does: the target
 // of an operation one cycle ahead, the operation itself in the decision stage.
 module tb_cs_bm_account_checker
   import cs_bm_pkg::*;
 #(
     parameter cs_bm_cfg_t CFG = BM_CFG_FORMAL,
     parameter string NAME = "accounting",
-    parameter int COVER_POINTS = 19
+    parameter int COVER_POINTS = 20
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -41,7 +41,8 @@ module tb_cs_bm_account_checker
     COV_CUT_RESERVED,
     COV_CUT_SHARED,
     COV_CUT_HEADROOM,
-    COV_FREE_WITH_CUT
+    COV_FREE_WITH_CUT,
+    COV_CUT_PART_RESERVED
   } cover_e;
 
   typedef struct {
@@ -173,18 +174,23 @@ module tb_cs_bm_account_checker
     end
   endtask
 
-  // Admission of n cells of (i,p): the model's decision, and the counters
-  task automatic admit_model(input int i, input int p, input int n, output bit admit,
-                             output cs_bm_iev_e kind);
+  // Admission of n cells of (i,p): the model's decision, and the counters. A
+  // sop cut at once is decided for n cells and counts one, in the reserved
+  // pool if the decision took a reserved cell, else where the rest went.
+  task automatic admit_model(input int i, input int p, input int n, input bit cut,
+                             output bit admit, output cs_bm_iev_e kind);
     int reserved;
     int take_reserved;
     int rest;
+    int cells;
+    int placed;
+    cells = cut ? 1 : n;
     if (conf.credit_mode[i]) begin
       admit = (state.occ[i][p] + n <= int'(conf.credits[i][p]));
       kind  = admit ? IEV_ADMIT : IEV_CREDIT;
       if (state.occ[i][p] + n == int'(conf.credits[i][p])) cover_o[COV_CREDIT_FULL]++;
       if (state.occ[i][p] + n == int'(conf.credits[i][p]) + 1) cover_o[COV_CREDIT_OVER]++;
-      if (admit) state.occ[i][p] += n;
+      if (admit) state.occ[i][p] += cells;
       return;
     end
     reserved = state.occ[i][p] - state.shared[i][p] - state.hdr[i][p];
@@ -192,26 +198,29 @@ module tb_cs_bm_account_checker
     if (take_reserved > n) take_reserved = n;
     if (take_reserved < 0) take_reserved = 0;
     rest  = n - take_reserved;
+    placed = cut ? int'(take_reserved == 0) : rest;
     admit = 1;
     kind  = IEV_ADMIT;
     if (rest == 0) begin
       if (reserved + n == int'(conf.reserved[i][p])) cover_o[COV_RESERVED_FULL]++;
-      state.occ[i][p] += n;
+      state.occ[i][p] += cells;
     end else if (state.pool + rest <= int'(conf.t_h)
                  && state.in_shared[i] + rest <= int'(conf.t_h_n)) begin
       if (state.pool + rest == int'(conf.t_h)) cover_o[COV_POOL_FULL]++;
       if (state.in_shared[i] + rest == int'(conf.t_h_n)) cover_o[COV_INPUT_FULL]++;
-      state.occ[i][p] += n;
-      state.shared[i][p] += rest;
-      state.in_shared[i] += rest;
-      state.pool += rest;
+      if (cut && take_reserved > 0) cover_o[COV_CUT_PART_RESERVED]++;
+      state.occ[i][p] += cells;
+      state.shared[i][p] += placed;
+      state.in_shared[i] += placed;
+      state.pool += placed;
     end else begin
       if (state.pool + rest == int'(conf.t_h) + 1) cover_o[COV_POOL_OVER]++;
       if (state.in_shared[i] + rest == int'(conf.t_h_n) + 1) cover_o[COV_INPUT_OVER]++;
       if (conf.lossless[i][p] && state.hdr[i][p] + rest <= int'(conf.headroom[i][p])) begin
         if (state.hdr[i][p] + rest == int'(conf.headroom[i][p])) cover_o[COV_HEADROOM_FULL]++;
-        state.occ[i][p] += n;
-        state.hdr[i][p] += rest;
+        if (cut && take_reserved > 0) cover_o[COV_CUT_PART_RESERVED]++;
+        state.occ[i][p] += cells;
+        state.hdr[i][p] += placed;
       end else begin
         admit = 0;
         kind  = conf.lossless[i][p] ? IEV_HEADROOM : IEV_LOSSY;
@@ -339,7 +348,8 @@ module tb_cs_bm_account_checker
       if (next_op == OP_ADMIT) begin
         op_admit = 1'b1;
       end else if (next_op == OP_CUT) begin
-        // The admission carries the release of every cell but the sop
+        // The ingress names the cells it did not store, which the unit must
+        // not count
         release_count = next_cells - 1;
         op_admit = 1'b1;
         op_release = 1'b1;
@@ -371,7 +381,7 @@ module tb_cs_bm_account_checker
       // The model: the decision first, then the operation, then the free
       if (op_admit) begin
         admitted_from = state;
-        admit_model(next_input, next_prio, next_cells, model_admit, model_kind);
+        admit_model(next_input, next_prio, next_cells, op_release, model_admit, model_kind);
         #1;
         if (decision.admit !== model_admit || (decision.kind !== model_kind)) begin
           fail($sformatf(
@@ -400,7 +410,6 @@ module tb_cs_bm_account_checker
           else if (state.hdr[next_input][next_prio] != admitted_from.hdr[next_input][next_prio])
             cover_o[COV_CUT_HEADROOM]++;
           else cover_o[COV_CUT_RESERVED]++;
-          release_model(next_input, next_prio, release_count);
         end
       end else if (op_release) begin
         release_model(next_input, next_prio, release_count);

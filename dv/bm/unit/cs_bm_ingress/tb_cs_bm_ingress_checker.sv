@@ -366,33 +366,39 @@ module tb_cs_bm_ingress_checker
     end
   endtask
 
-  function automatic cs_bm_iev_e admit_model(int i, int p, int n);
+  // A sop cut at once is decided for n cells and counts only its stored cell,
+  // in the reserved pool if the decision took a reserved cell
+  function automatic cs_bm_iev_e admit_model(int i, int p, int n, bit cut);
     int reserved;
     int take_reserved;
     int rest;
+    int cells;
+    int placed;
+    cells = cut ? 1 : n;
     if (conf.credit_mode[i]) begin
       if (occ_model[i][p] + n > int'(conf.credits[i][p])) return IEV_CREDIT;
-      occ_model[i][p] += n;
+      occ_model[i][p] += cells;
       return IEV_ADMIT;
     end
     reserved = occ_model[i][p] - shared_model[i][p] - hdr_model[i][p];
     take_reserved = int'(conf.reserved[i][p]) - reserved;
     if (take_reserved > n) take_reserved = n;
     rest = n - take_reserved;
+    placed = cut ? int'(take_reserved <= 0) : rest;
     if (rest == 0) begin
-      occ_model[i][p] += n;
+      occ_model[i][p] += cells;
       return IEV_ADMIT;
     end
     if (pool_model + rest <= int'(conf.t_h) && in_shared_model[i] + rest <= int'(conf.t_h_n)) begin
-      occ_model[i][p] += n;
-      shared_model[i][p] += rest;
-      in_shared_model[i] += rest;
-      pool_model += rest;
+      occ_model[i][p] += cells;
+      shared_model[i][p] += placed;
+      in_shared_model[i] += placed;
+      pool_model += placed;
       return IEV_ADMIT;
     end
     if (conf.lossless[i][p] && hdr_model[i][p] + rest <= int'(conf.headroom[i][p])) begin
-      occ_model[i][p] += n;
-      hdr_model[i][p] += rest;
+      occ_model[i][p] += cells;
+      hdr_model[i][p] += placed;
       return IEV_ADMIT;
     end
     return conf.lossless[i][p] ? IEV_HEADROOM : IEV_LOSSY;
@@ -483,7 +489,7 @@ module tb_cs_bm_ingress_checker
       return;
     end
     advance_model(decision_cycle);
-    kind = admit_model(i, int'(c.prio), n);
+    kind = admit_model(i, int'(c.prio), n, c.eop && n > 1);
     result.event_valid = 1;
     result.event_kind = kind;
     model[i].cells = n;
@@ -518,7 +524,6 @@ module tb_cs_bm_ingress_checker
       result.err_valid = 1;
       result.err_code  = BERR_MALFORMED;
       model[i].state   = IN_IDLE;
-      release_cells_model(i, int'(c.prio), n - 1);
     end
   endtask
 
