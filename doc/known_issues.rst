@@ -210,16 +210,6 @@ Buffer manager
 The buffer manager (``cs_bm_top``) is built at its top level and tested
 there. These items are open.
 
-* ``err_cut_xoff`` fails (marked ``known`` in ``dv/bm/tests/suite.txt``). A
-  lossy 20-cell packet whose sop cell also carries eop is admitted for all of
-  its cells, and the 19 it does not store are released one cycle later, in a
-  slot the ingress keeps free for that. For that one cycle the input's shared
-  use crosses ``T_H_N``, so XOFF goes out for a lossless priority of the
-  input and XON follows a cycle later, and ``XOFF_COUNT`` counts one. The
-  interface chapter asks for the release in the admission's own update. The
-  fix belongs in the accounting, which would take an admission and the
-  release of the same packet in one read-modify-write. Measured by ``make
-  test BLOCK=bm TEST=err_cut_xoff SEED=1``.
 * A double-bit error in the free FIFO can still lead to an address handed out
   twice in two cases: a fifth word lost inside one unbroken run of takes (the
   prefetch keeps four spare entries), and pools filled to their limit after

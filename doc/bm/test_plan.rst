@@ -562,14 +562,6 @@ gives every case with its stimulus, expectation and what was seen.
 =================================  =============================================
 Line                               Reason
 =================================  =============================================
-``top err_cut_xoff 1 layout``,     F6: a packet cut at its sop cell raises
-``2 small`` and ``3 full``         XOFF for a cycle and leaves its full length
-                                   in ``HEADROOM_PEAK``, because the block
-                                   counts its unstored cells before it
-                                   releases them. The release takes headroom
-                                   cells first, so beside 19 headroom cells
-                                   a cut packet in the shared pool fills it
-                                   to ``T_H`` and puts every input in XOFF
 ``top stall_headroom 1 full``,     F7: the block has no stall limit and ends an
 ``1 layout`` and ``1 small``       open packet only at the input's next cell,
                                    so nothing leaves on ``deq`` and the test
