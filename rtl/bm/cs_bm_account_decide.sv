@@ -242,10 +242,10 @@ module cs_bm_account_decide
         '{
             check_occ,
             check_forward.occ,
-            minus_bit(check_forward.free_occ),
+            plus_bit(!check_forward.free_occ),
             check_cells,
             ~check_credits,
-            sum_t'(1),
+            '0,
             '0,
             '0,
             '0,
@@ -264,8 +264,8 @@ module cs_bm_account_decide
             ~check_forward.hdr,
             ~check_reserved,
             check_cells,
-            minus_bit(check_free_reserved),
-            sum_t'(5),
+            plus_bit(!check_free_reserved),
+            sum_t'(4),
             '0,
             '0
         }
@@ -279,8 +279,8 @@ module cs_bm_account_decide
             ~check_hdr,
             ~check_forward.hdr,
             ~check_reserved,
-            minus_bit(check_free_reserved),
-            sum_t'(5),
+            plus_bit(!check_free_reserved),
+            sum_t'(4),
             '0,
             '0,
             '0
@@ -298,8 +298,8 @@ module cs_bm_account_decide
             ~check_forward.hdr,
             ~check_reserved,
             ~widen(conf_i.t_h),
-            check_cells + sum_t'(6),
-            minus_bit(check_forward.free_pool | check_free_reserved)
+            check_cells + sum_t'(5),
+            plus_bit(!(check_forward.free_pool | check_free_reserved))
         }
     );
     check_input_q <= add_terms(
@@ -314,8 +314,8 @@ module cs_bm_account_decide
             ~check_forward.hdr,
             ~check_reserved,
             ~widen(conf_i.t_h_n),
-            check_cells + sum_t'(6),
-            minus_bit(check_forward.free_in_shared | check_free_reserved)
+            check_cells + sum_t'(5),
+            plus_bit(!(check_forward.free_in_shared | check_free_reserved))
         }
     );
     check_hdr_q <= add_terms(
@@ -327,8 +327,8 @@ module cs_bm_account_decide
             ~check_reserved,
             ~check_headroom,
             check_cells,
-            minus_bit(check_forward.free_occ && !check_forward.free_shared),
-            sum_t'(4),
+            plus_bit(!(check_forward.free_occ && !check_forward.free_shared)),
+            sum_t'(3),
             '0,
             '0,
             '0
@@ -371,8 +371,8 @@ module cs_bm_account_decide
           target_forward.occ,
           ~target_forward.shared,
           ~target_forward.hdr,
-          sum_t'(2),
-          minus_bit(target_free_reserved),
+          sum_t'(1),
+          plus_bit(!target_free_reserved),
           '0,
           '0,
           '0,
@@ -387,8 +387,8 @@ module cs_bm_account_decide
           target_forward.occ,
           ~target_forward.shared,
           ~target_forward.hdr,
-          sum_t'(2),
-          minus_bit(target_free_reserved),
+          sum_t'(1),
+          plus_bit(!target_free_reserved),
           '0,
           '0,
           '0,
@@ -401,8 +401,8 @@ module cs_bm_account_decide
       '{
           check_credit_q,
           target_forward.occ,
-          minus_bit(target_forward.free_occ),
-          '0,
+          plus_bit(!target_forward.free_occ),
+          sum_t'(-1),
           '0,
           '0,
           '0,
@@ -420,8 +420,8 @@ module cs_bm_account_decide
           target_forward.occ,
           ~target_forward.shared,
           ~target_forward.hdr,
-          sum_t'(2),
-          minus_bit(target_forward.free_pool | target_free_reserved),
+          sum_t'(1),
+          plus_bit(!(target_forward.free_pool | target_free_reserved)),
           '0,
           '0,
           '0,
@@ -436,8 +436,8 @@ module cs_bm_account_decide
           target_forward.occ,
           ~target_forward.shared,
           ~target_forward.hdr,
-          sum_t'(2),
-          minus_bit(target_forward.free_in_shared | target_free_reserved),
+          sum_t'(1),
+          plus_bit(!(target_forward.free_in_shared | target_free_reserved)),
           '0,
           '0,
           '0,
@@ -450,8 +450,8 @@ module cs_bm_account_decide
           check_hdr_q,
           target_forward.occ,
           ~target_forward.shared,
-          sum_t'(1),
-          minus_bit(target_forward.free_occ && !target_forward.free_shared),
+          '0,
+          plus_bit(!(target_forward.free_occ && !target_forward.free_shared)),
           '0,
           '0,
           '0,
@@ -516,9 +516,9 @@ module cs_bm_account_decide
       '{
           base_hdr_q,
           target_forward.hdr,
-          minus_bit(target_forward.free_hdr),
+          plus_bit(!target_forward.free_hdr),
           ~release_count_q,
-          sum_t'(1),
+          '0,
           '0,
           '0,
           '0,
@@ -534,9 +534,9 @@ module cs_bm_account_decide
           target_forward.hdr,
           base_shared_q,
           target_forward.shared,
-          minus_bit(target_forward.free_hdr | target_forward.free_shared),
+          plus_bit(!(target_forward.free_hdr | target_forward.free_shared)),
           ~release_count_q,
-          sum_t'(1),
+          '0,
           '0,
           '0,
           '0,

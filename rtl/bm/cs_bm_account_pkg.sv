@@ -26,7 +26,9 @@ package cs_bm_account_pkg;
   // about a nanosecond at the slow corner, which do not fit behind the
   // counter reads, so we reduce the terms with carry-save adders and finish
   // with a Sklansky prefix carry network. A term is subtracted as its
-  // complement plus one, and a bit as a word of that bit.
+  // complement plus one. A bit b is subtracted as !b less one, with the one
+  // taken from the constant term, because a word of b would load the late
+  // free bits with the whole width of every sum.
   localparam int unsigned TERMS = 12;
 
   function automatic sum_t add_two(input sum_t a, input sum_t b);
@@ -75,10 +77,6 @@ package cs_bm_account_pkg;
     fourth[2] = third[3];
     carry_save(fourth[0], fourth[1], fourth[2], fifth[0], fifth[1]);
     return add_two(fifth[0], fifth[1]);
-  endfunction
-
-  function automatic sum_t minus_bit(input logic value);
-    return {SUM_W{value}};
   endfunction
 
   function automatic sum_t plus_bit(input logic value);
