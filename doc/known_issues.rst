@@ -230,16 +230,17 @@ there. These items are open.
   testbench changes: 26 passed, and ``err_sbe`` and ``err_dbe_free`` failed
   because the RAM fault tap does not flip the free FIFO's read data there).
 * Timing at 400 MHz is not met on the netlist as written. ``make synth
-  BLOCK=bm`` gives a worst slack of -124.0 ps and a total of -32.1 ns at the
-  slow corner, while the layout estimate meets the clock with 40.1 ps to
-  spare (217,179 cells, 41,209 flops). The paths that miss run from the free
-  record in flight through the admission decision into the ingress's packet
-  state (-124.0 ps) and into the operation record (-55.9 ps), from a queue's
-  state to the packet-link RAM's write address (-80.2 ps) and to the head of
-  another port's queue (-22.4 ps), and from the free record into the
-  ingress's address held ahead (-9.4 ps). The queue paths do not pass
-  through the accounting, so part of the miss is the spread between runs
-  that the engine's item above describes.
+  BLOCK=bm`` gives a worst slack of -148.7 ps and a total of -19.4 ns at the
+  slow corner, while the layout estimate meets the clock with 24.4 ps to
+  spare (216,875 cells, 41,154 flops). The paths that miss run from the
+  accounting's registered match of the record in flight through the
+  admission decision into the ingress's packet state (-148.7 ps) and into
+  its address held ahead (-28.6 ps), and from a queue's state to the
+  packet-link RAM's write address (-63.7 ps). About 440 ps of the first path
+  is the decision's load on the packet state of every input, in the ingress.
+  The accounting alone meets the clock with 15.7 ps to spare. The queue
+  path does not pass through the accounting, so part of the miss is the
+  spread between runs that the engine's item above describes.
 * The control unit is about half of the block's cells, for its 192 32-bit
   counters, each with its own incrementer, and its two 4.7 kbit
   configuration sets. Counters in a RAM with a shared read-modify-write would

@@ -36,8 +36,8 @@ Port                   Dir   Meaning
 ``release_cells_i``          releases.
 ``op_admit_i``         in    Decision stage: the operation is an admission.
 ``op_release_i``       in    Decision stage: the operation is a release. With
-                             ``op_admit_i`` it is a sop cut at once, whose
-                             release goes into the admission's record.
+                             ``op_admit_i`` it is a sop cut at once, which
+                             counts only its stored cell.
 ``decision_o``         out   Admit bit and ``IEV_ADMIT``, ``IEV_LOSSY``,
                              ``IEV_HEADROOM`` or ``IEV_CREDIT``, in the
                              decision stage.
@@ -108,10 +108,14 @@ Every sum of these two stages is written out as a tree of carry-save
 adders with a Sklansky prefix carry network at its end (``add_terms``).
 Written with ``+`` they came out of synthesis as ripple chains of about a
 nanosecond at the slow corner, which did not fit behind the counter reads.
-A term is subtracted as its complement plus one, and a single bit, such as
-the free's share, as a word of that bit. Where the free of the record in
-flight leaves a counter, its term is one bit: it takes a reserved cell when
-it takes neither a headroom nor a shared one.
+A term is subtracted as its complement plus one. Where the free of the
+record in flight leaves a counter, its term is one bit: it takes a reserved
+cell when it takes neither a headroom nor a shared one. We subtract such a
+bit b as !b less one, with the one taken from the sum's constant, so the
+bit enters the tree at its lowest position only. Subtracted as a word of b
+it loaded the free record with the width of every sum, and put the
+accounting alone at -40.2 ps on the path from the free record into the
+input check.
 
 The checks are summed for the sop's own priority and not for the target's,
 because the sop is known a cycle earlier, while the target of a release
@@ -144,34 +148,31 @@ both whole and the remainder from reserved. The negated counters are
 formed beside the sums, so no adder follows the choice.
 
 A sop cut at once (sop with eop and *n* > 1 cells) is decided on all *n*
-cells, and its record carries the admission together with the release of
-the other *n* - 1, applied after it. ``occ`` grows by one, and ``shared``,
-``hdr``, ``in_shared`` and ``pool`` take only the net change, so no counter,
-peak or XOFF term ever holds the unstored cells. Of a remainder *R* that
-goes to shared or headroom, ``spare = R - (n - 1) = over + 1`` is left after
-the release (1 if over is positive). The release takes headroom first, so
-the split follows the signs of three sums:
+cells, and its record then counts the stored cell alone. ``occ`` grows by
+one. The cell is placed in the reserved pool if the decision took any cell
+from there, which is when the over check is negative, and otherwise where
+the remainder went, so it adds one to ``shared``, ``in_shared`` and
+``pool``, or one to ``hdr``. On a credit input it counts in ``occ`` only.
+The record never holds the *n* - 1 unstored cells, so no counter, peak or
+XOFF term sees them, and the release count that the ingress names with the
+target is not read. A dropped sop writes no record.
 
-============================  ==================================================
-Sum                           Decides
-============================  ==================================================
-``hdr - (n - 1)``             admitted to reserved or shared: how much headroom
-                              the release takes
-``hdr + shared - (n - 1)``    admitted to reserved: whether the release empties
-                              ``shared``
-``hdr + spare``               admitted to headroom: what is left of it
-``hdr + shared + spare``      admitted to shared or headroom: whether the
-                              release empties ``shared``
-============================  ==================================================
+======================================  ===============================
+Decision                                Record of the cut sop
+======================================  ===============================
+reserved alone, or over < 0             ``occ`` + 1
+shared pool, over >= 0                  ``occ``, ``shared``, ``in_shared``
+                                        and ``pool`` + 1
+headroom, over >= 0                     ``occ`` and ``hdr`` + 1
+credit input                            ``occ`` + 1
+======================================  ===============================
 
-For example, with ``MIN`` at 0, no headroom use and *m* cells in the shared
-pool, a 20-cell sop cut at once is decided with a remainder of 20, and the
-record adds one cell to ``shared``, ``in_shared`` and ``pool``. The sums are
-formed from the over check beside the decision, for every place the
-remainder can go, and the decision only selects among them. They read the
-records in flight from a copy of the record registers and of their matches,
-so that their load stays off the nets of the decision. A dropped sop drops
-its release with it.
+For example, with ``hdr`` at 19 held by an earlier packet, the pool at 180
+and ``T_H`` at 200, a 20-cell sop cut at once on a lossless priority with
+no reserved cells left is admitted to the shared pool. The record leaves
+``hdr`` at 19 and raises ``shared`` to 1 and ``pool`` to 181, so the pool
+stays below ``T_H`` and no XOFF goes out. A release after the admission
+would have taken the 19 headroom cells first and left the pool at 200.
 
 Frees
 ~~~~~
@@ -226,7 +227,9 @@ apart sees the other, with no hold.
 split after the operation. After an admission it finds the admission's
 headroom or shared cells (``hdr > 0`` counts the admitted ones), after a
 release it finds what the release left, and after a sop cut at once it
-finds what the net change left. Both records are written together into that
+finds the stored cell where the record placed it. The end state is
+therefore the one where the free applies after the sop's update, which the
+interface allows. Both records are written together into that
 target in one read-modify-write.
 
 **An operation and a free on other targets.** Each record writes its own
@@ -235,8 +238,8 @@ input, and ``pool`` always takes both.
 
 **A cut packet.** The ingress releases its unused cells in the decision
 stage of the cut cell, so a sop of the same input taken right after it is
-decided with the cells released. A packet cut at its own sop is admitted and
-released in that same decision stage.
+decided with the cells released. A packet cut at its own sop releases
+nothing, because it counts only its stored cell.
 
 **A change of the active set.** ``MIN``, ``HEADROOM``, ``CREDITS``, the
 mode, the lossless bits, ``T_H`` and ``T_H_N`` are read in the snapshot
@@ -254,12 +257,11 @@ The RTL asserts that:
 
 * the target of an operation and every free are within the configured
   sizes;
-* a release never exceeds the target's occupancy, the release of a sop cut
-  at once is one cell short of its admission, and a free finds a cell
-  counted (beyond a release on its target in the same cycle);
+* a release never exceeds the target's occupancy, a sop cut at once has
+  more than one cell, and a free finds a cell counted (beyond a release on
+  its target in the same cycle);
 * no counter written goes below zero or an occupancy above ``num_cell``,
   and the pool use stays within the shared pool size;
-* the copy of the records in flight and of their matches equals them;
 * ``shared + hdr <= occ`` for every input and priority, the shared uses of
   an input add up to its ``in_shared``, the inputs add up to ``pool``, and a
   credit input has no shared or headroom use.
@@ -271,7 +273,8 @@ The unit testbench (``dv/bm/unit/cs_bm_account``) drives the unit as the
 ingress does, the target a cycle ahead and the operation in the decision
 stage, at the formal size and at the default size. Its model applies the
 rules above cell by cell, in the order operation first (for a sop cut at
-once, its admission and then its release), then the free of the same cycle,
+once, the decision on all its cells and then its stored cell alone), then
+the free of the same cycle,
 and checks the decision of every admission, every counter and every XOFF
 bit in every cycle. Configurations with small pools are
 drawn after each soft reset, so that every boundary is met often, and the
@@ -281,14 +284,15 @@ exactly full and one over, credits exactly full and one over, a free with
 an admission and a free with a release on one target in one cycle,
 back-to-back admissions on one target, XOFF set and cleared, XOFF set by
 headroom use while every other on term is false, sops cut at once admitted
-to reserved, shared and headroom, and a free with such a sop on one target
-in one cycle. Each must be met at least 20 times.
+to reserved, shared and headroom, a free with such a sop on one target in
+one cycle, and such a sop placed in the reserved pool while the rest of its
+cells went to shared or headroom. Each must be met at least 20 times.
 
 Synthesis
 ---------
 
 Alone at the default size and the slow corner, with 0.5 ns of delay on
-every port, the unit meets 400 MHz with +0.3 ps to spare (23,470 cells,
-3,416 flops), on the path from the free record in flight into the input
-check of the snapshot stage. The figures of the group and how they were taken are in
+every port, the unit meets 400 MHz with +15.7 ps to spare (22,418 cells,
+3,361 flops), on the path from the target input into the snapshot stage's
+read of the shared use. The figures of the group and how they were taken are in
 :doc:`ingress` ("Synthesis").

@@ -198,10 +198,11 @@ Operations for the accounting
 Stage 2 sends at most one operation per cycle to the accounting: the
 admission of a sop, or the release of a cut packet's cells that were never
 stored. A cut or a sop inside a stored packet releases ``cells - stored``
-at once. A packet cut at its own sop sends both in one operation, the
-admission with the release of its ``cells - 1`` other cells, and the
-accounting applies the release only if the sop is admitted. The arbiter
-therefore takes a cell in every cycle while one is queued.
+at once. A packet cut at its own sop sends one operation with both bits
+set, and names its ``cells - 1`` other cells as the release. The accounting
+decides the sop on all its cells and counts only the stored one, so nothing
+follows it. The arbiter therefore takes a cell in every cycle while one is
+queued.
 
 The target of an operation goes to the accounting a cycle ahead: the
 cell's own priority for an admission, the packet's priority for a release,
@@ -317,7 +318,7 @@ and so on), the units have:
 =================  ==========  ======  =====  ======  ===========
 Unit               Slack (ps)  Cells   Flops  Macros  Area (um2)
 =================  ==========  ======  =====  ======  ===========
-cs_bm_account      +0.3        23,470  3,416  0       3,653
+cs_bm_account      +15.7       22,418  3,361  0       3,503
 cs_bm_ingress      +373.3      5,857   1,533  0       854
 cs_bm_freelist     +820.2      2,342   409    64      17,939
 =================  ==========  ======  =====  ======  ===========
