@@ -177,8 +177,8 @@ module tb_cs_bm_account_checker
   // Admission of n cells of (i,p): the model's decision, and the counters. A
   // sop cut at once is decided for n cells and counts one, in the reserved
   // pool if the decision took a reserved cell, else where the rest went.
-  task automatic admit_model(input int i, input int p, input int n, input bit cut,
-                             output bit admit, output cs_bm_iev_e kind);
+  task automatic admit_model(input int i, input int p, input int n, input bit cut, output bit admit,
+                             output cs_bm_iev_e kind);
     int reserved;
     int take_reserved;
     int rest;
@@ -197,10 +197,10 @@ module tb_cs_bm_account_checker
     take_reserved = int'(conf.reserved[i][p]) - reserved;
     if (take_reserved > n) take_reserved = n;
     if (take_reserved < 0) take_reserved = 0;
-    rest  = n - take_reserved;
+    rest   = n - take_reserved;
     placed = cut ? int'(take_reserved == 0) : rest;
-    admit = 1;
-    kind  = IEV_ADMIT;
+    admit  = 1;
+    kind   = IEV_ADMIT;
     if (rest == 0) begin
       if (reserved + n == int'(conf.reserved[i][p])) cover_o[COV_RESERVED_FULL]++;
       state.occ[i][p] += cells;

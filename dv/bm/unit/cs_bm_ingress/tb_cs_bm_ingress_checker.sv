@@ -383,7 +383,7 @@ module tb_cs_bm_ingress_checker
     reserved = occ_model[i][p] - shared_model[i][p] - hdr_model[i][p];
     take_reserved = int'(conf.reserved[i][p]) - reserved;
     if (take_reserved > n) take_reserved = n;
-    rest = n - take_reserved;
+    rest   = n - take_reserved;
     placed = cut ? int'(take_reserved <= 0) : rest;
     if (rest == 0) begin
       occ_model[i][p] += cells;
