@@ -210,16 +210,6 @@ Buffer manager
 The buffer manager (``cs_bm_top``) is built at its top level and tested
 there. These items are open.
 
-* ``err_cut_xoff`` fails (marked ``known`` in ``dv/bm/tests/suite.txt``). A
-  lossy 20-cell packet whose sop cell also carries eop is admitted for all of
-  its cells, and the 19 it does not store are released one cycle later, in a
-  slot the ingress keeps free for that. For that one cycle the input's shared
-  use crosses ``T_H_N``, so XOFF goes out for a lossless priority of the
-  input and XON follows a cycle later, and ``XOFF_COUNT`` counts one. The
-  interface chapter asks for the release in the admission's own update. The
-  fix belongs in the accounting, which would take an admission and the
-  release of the same packet in one read-modify-write. Measured by ``make
-  test BLOCK=bm TEST=err_cut_xoff SEED=1``.
 * A double-bit error in the free FIFO can still lead to an address handed out
   twice in two cases: a fifth word lost inside one unbroken run of takes (the
   prefetch keeps four spare entries), and pools filled to their limit after
@@ -239,6 +229,18 @@ there. These items are open.
   whole in Verilator (its 28 layout-size lines were, once, before the last
   testbench changes: 26 passed, and ``err_sbe`` and ``err_dbe_free`` failed
   because the RAM fault tap does not flip the free FIFO's read data there).
+* Timing at 400 MHz is not met on the netlist as written. ``make synth
+  BLOCK=bm`` gives a worst slack of -148.7 ps and a total of -19.4 ns at the
+  slow corner, while the layout estimate meets the clock with 24.4 ps to
+  spare (216,875 cells, 41,154 flops). The paths that miss run from the
+  accounting's registered match of the record in flight through the
+  admission decision into the ingress's packet state (-148.7 ps) and into
+  its address held ahead (-28.6 ps), and from a queue's state to the
+  packet-link RAM's write address (-63.7 ps). About 440 ps of the first path
+  is the decision's load on the packet state of every input, in the ingress.
+  The accounting alone meets the clock with 15.7 ps to spare. The queue
+  path does not pass through the accounting, so part of the miss is the
+  spread between runs that the engine's item above describes.
 * The control unit is about half of the block's cells, for its 192 32-bit
   counters, each with its own incrementer, and its two 4.7 kbit
   configuration sets. Counters in a RAM with a shared read-modify-write would

@@ -33,9 +33,11 @@ Port                   Dir   Meaning
                              cells. Its checks are summed in the next cycle.
 ``target_input_i``,    in    Target of the operation that will be in the
 ``target_prio_i``,           decision stage next cycle, and the cells it
-``release_cells_i``          releases if it is a release.
+``release_cells_i``          releases.
 ``op_admit_i``         in    Decision stage: the operation is an admission.
-``op_release_i``       in    Decision stage: the operation is a release.
+``op_release_i``       in    Decision stage: the operation is a release. With
+                             ``op_admit_i`` it is a sop cut at once, which
+                             counts only its stored cell.
 ``decision_o``         out   Admit bit and ``IEV_ADMIT``, ``IEV_LOSSY``,
                              ``IEV_HEADROOM`` or ``IEV_CREDIT``, in the
                              decision stage.
@@ -50,7 +52,8 @@ Pipeline
 --------
 
 Every change to the counters goes through a record: one for the operation
-of the cycle (an admission or a release) and one for the free of the cycle.
+of the cycle (an admission, a release, or both for a sop cut at once) and
+one for the free of the cycle.
 A record is formed in the decision stage and written into the counters at
 the end of the next cycle. For a sop taken by the ingress in cycle *T*:
 
@@ -105,10 +108,14 @@ Every sum of these two stages is written out as a tree of carry-save
 adders with a Sklansky prefix carry network at its end (``add_terms``).
 Written with ``+`` they came out of synthesis as ripple chains of about a
 nanosecond at the slow corner, which did not fit behind the counter reads.
-A term is subtracted as its complement plus one, and a single bit, such as
-the free's share, as a word of that bit. Where the free of the record in
-flight leaves a counter, its term is one bit: it takes a reserved cell when
-it takes neither a headroom nor a shared one.
+A term is subtracted as its complement plus one. Where the free of the
+record in flight leaves a counter, its term is one bit: it takes a reserved
+cell when it takes neither a headroom nor a shared one. We subtract such a
+bit b as !b less one, with the one taken from the sum's constant, so the
+bit enters the tree at its lowest position only. Subtracted as a word of b
+it loaded the free record with the width of every sum, and put the
+accounting alone at -40.2 ps on the path from the free record into the
+input check.
 
 The checks are summed for the sop's own priority and not for the target's,
 because the sop is known a cycle earlier, while the target of a release
@@ -139,6 +146,33 @@ the split:
 all from headroom, the rest of headroom and the remainder from shared, or
 both whole and the remainder from reserved. The negated counters are
 formed beside the sums, so no adder follows the choice.
+
+A sop cut at once (sop with eop and *n* > 1 cells) is decided on all *n*
+cells, and its record then counts the stored cell alone. ``occ`` grows by
+one. The cell is placed in the reserved pool if the decision took any cell
+from there, which is when the over check is negative, and otherwise where
+the remainder went, so it adds one to ``shared``, ``in_shared`` and
+``pool``, or one to ``hdr``. On a credit input it counts in ``occ`` only.
+The record never holds the *n* - 1 unstored cells, so no counter, peak or
+XOFF term sees them, and the release count that the ingress names with the
+target is not read. A dropped sop writes no record.
+
+======================================  ===============================
+Decision                                Record of the cut sop
+======================================  ===============================
+reserved alone, or over < 0             ``occ`` + 1
+shared pool, over >= 0                  ``occ``, ``shared``, ``in_shared``
+                                        and ``pool`` + 1
+headroom, over >= 0                     ``occ`` and ``hdr`` + 1
+credit input                            ``occ`` + 1
+======================================  ===============================
+
+For example, with ``hdr`` at 19 held by an earlier packet, the pool at 180
+and ``T_H`` at 200, a 20-cell sop cut at once on a lossless priority with
+no reserved cells left is admitted to the shared pool. The record leaves
+``hdr`` at 19 and raises ``shared`` to 1 and ``pool`` to 181, so the pool
+stays below ``T_H`` and no XOFF goes out. A release after the admission
+would have taken the 19 headroom cells first and left the pool at 200.
 
 Frees
 ~~~~~
@@ -191,9 +225,12 @@ apart sees the other, with no hold.
 
 **An operation and a free on the same target in one cycle.** The free is
 split after the operation. After an admission it finds the admission's
-headroom or shared cells (``hdr > 0`` counts the admitted ones), and after a
-release it finds what the release left. Both records are written together
-into that target in one read-modify-write.
+headroom or shared cells (``hdr > 0`` counts the admitted ones), after a
+release it finds what the release left, and after a sop cut at once it
+finds the stored cell where the record placed it. The end state is
+therefore the one where the free applies after the sop's update, which the
+interface allows. Both records are written together into that
+target in one read-modify-write.
 
 **An operation and a free on other targets.** Each record writes its own
 input and priority, the input's ``in_shared`` takes both when they share an
@@ -201,9 +238,8 @@ input, and ``pool`` always takes both.
 
 **A cut packet.** The ingress releases its unused cells in the decision
 stage of the cut cell, so a sop of the same input taken right after it is
-decided with the cells released. A packet cut at its own sop (sop with eop
-and more than one cell) is admitted in one cycle and released in the next,
-in a slot that the ingress keeps free for it.
+decided with the cells released. A packet cut at its own sop releases
+nothing, because it counts only its stored cell.
 
 **A change of the active set.** ``MIN``, ``HEADROOM``, ``CREDITS``, the
 mode, the lossless bits, ``T_H`` and ``T_H_N`` are read in the snapshot
@@ -219,10 +255,11 @@ Assertions
 
 The RTL asserts that:
 
-* there is at most one operation per cycle, and its target and every free
-  are within the configured sizes;
-* a release never exceeds the target's occupancy, and a free finds a cell
-  counted (beyond a release on its target in the same cycle);
+* the target of an operation and every free are within the configured
+  sizes;
+* a release never exceeds the target's occupancy, a sop cut at once has
+  more than one cell, and a free finds a cell counted (beyond a release on
+  its target in the same cycle);
 * no counter written goes below zero or an occupancy above ``num_cell``,
   and the pool use stays within the shared pool size;
 * ``shared + hdr <= occ`` for every input and priority, the shared uses of
@@ -235,22 +272,27 @@ Verification
 The unit testbench (``dv/bm/unit/cs_bm_account``) drives the unit as the
 ingress does, the target a cycle ahead and the operation in the decision
 stage, at the formal size and at the default size. Its model applies the
-rules above cell by cell, in the order operation first, then the free of
-the same cycle, and checks the decision of every admission, every counter
-and every XOFF bit in every cycle. Configurations with small pools are
+rules above cell by cell, in the order operation first (for a sop cut at
+once, the decision on all its cells and then its stored cell alone), then
+the free of the same cycle,
+and checks the decision of every admission, every counter and every XOFF
+bit in every cycle. Configurations with small pools are
 drawn after each soft reset, so that every boundary is met often, and the
 bench counts the cases at each: reserved exactly full, the pool and the
 input's share exactly at and one past ``T_H`` and ``T_H_N``, headroom
 exactly full and one over, credits exactly full and one over, a free with
 an admission and a free with a release on one target in one cycle,
-back-to-back admissions on one target, XOFF set and cleared, and XOFF set
-by headroom use while every other on term is false. Each must be met at
-least 20 times.
+back-to-back admissions on one target, XOFF set and cleared, XOFF set by
+headroom use while every other on term is false, sops cut at once admitted
+to reserved, shared and headroom, a free with such a sop on one target in
+one cycle, and such a sop placed in the reserved pool while the rest of its
+cells went to shared or headroom. Each must be met at least 20 times.
 
 Synthesis
 ---------
 
 Alone at the default size and the slow corner, with 0.5 ns of delay on
-every port, the unit meets 400 MHz with +79.6 ps to spare (22,578 cells,
-3,361 flops). The figures of the group and how they were taken are in
+every port, the unit meets 400 MHz with +15.7 ps to spare (22,418 cells,
+3,361 flops), on the path from the target input into the snapshot stage's
+read of the shared use. The figures of the group and how they were taken are in
 :doc:`ingress` ("Synthesis").

@@ -44,10 +44,10 @@ Port                     Dir   Meaning
 ``free_take_o``          out   The address is taken (late in the cycle).
 ``take_o``               out   The cell taken in stage 0: input, priority, cells.
 ``target_input_o``,      out   Target of the operation in stage 2 next cycle, and
-``target_prio_o``,             the cells it releases if it is a release.
+``target_prio_o``,             the cells it releases.
 ``release_cells_o``
-``op_admit_o``,          out   Stage 2: an admission, or a release of a cut
-``op_release_o``               packet's cells.
+``op_admit_o``,          out   Stage 2: an admission, a release of a cut
+``op_release_o``               packet's cells, or both for a sop cut at once.
 ``decision_i``           in    The accounting's decision in stage 2.
 ``link_wr_valid_o``,     out   Cell link write: address and next address.
 ``link_wr_o``
@@ -207,11 +207,11 @@ Operations for the accounting
 Stage 2 sends at most one operation per cycle to the accounting: the
 admission of a sop, or the release of a cut packet's cells that were never
 stored. A cut or a sop inside a stored packet releases ``cells - stored``
-at once. A packet cut at its own sop needs the admission and the release of
-its ``cells - 1`` other cells, one after the other, so when stage 0 takes a
-sop with eop that is longer than one cell, it takes nothing in the next
-cycle, and the release goes in the stage-2 slot that this leaves empty. The
-release happens only if the sop was admitted.
+at once. A packet cut at its own sop sends one operation with both bits
+set, and names its ``cells - 1`` other cells as the release. The accounting
+decides the sop on all its cells and counts only the stored one, so nothing
+follows it. The arbiter therefore takes a cell in every cycle while one is
+queued.
 
 A stall operation is a third kind of release, of the cells that a stalled
 packet did not store, and has a stage-2 slot of its own (below).
@@ -374,7 +374,6 @@ The RTL asserts that:
   in the queue, owed, in flight and held by the sender add up to
   ``in_depth`` once granted;
 * no address is taken from an empty free list;
-* the release of a sop cut at once finds stage 2 empty;
 * a counter restarts at every take of its input and at a soft reset,
   advances in every cycle with the queue empty, stands still with a cell
   queued, and never passes ``stall_cycles``;
@@ -383,10 +382,9 @@ The RTL asserts that:
 * no cell is taken while an input asks, at most one input is served per
   cycle, and it is the lowest that asks;
 * a stall operation is only for an input inside a stored packet with none of
-  its cells in stages 1 and 2, its slot holds no cell in any stage and no
-  release of a cut sop, it leaves the input in ``PH_SKIP``, and it gives
-  its release and a bad append, with no answer, link write, free-list take or
-  credit return.
+  its cells in stages 1 and 2, its slot holds no cell in any stage, it
+  leaves the input in ``PH_SKIP``, and it gives its release and a bad
+  append, with no answer, link write, free-list take or credit return.
 
 Verification
 ------------
@@ -446,8 +444,8 @@ and so on), the units have:
 =================  ==========  ======  =====  ======  ===========
 Unit               Slack (ps)  Cells   Flops  Macros  Area (um2)
 =================  ==========  ======  =====  ======  ===========
-cs_bm_account      +79.6       22,578  3,361  0       3,538
-cs_bm_ingress      +197.9      6,644   1,656  0       968
+cs_bm_account      +15.7       22,418  3,361  0       3,503
+cs_bm_ingress      +373.3      5,857   1,533  0       854
 cs_bm_freelist     +820.2      2,342   409    64      17,939
 =================  ==========  ======  =====  ======  ===========
 

@@ -30,14 +30,12 @@ module fv_bm_answer
   // A cell has at most DEPTH - 1 cells of its own input ahead of it. Round
   // robin lets every other input take at most one cell before each of those
   // and one before the cell itself, so at most DEPTH * NI - 1 takes come
-  // first. One cell is taken in every cycle but a bubble, and a bubble only
-  // follows the take of a sop with eop whose length asks for more cells. The
-  // first cycle after the cell is presented may also be such a bubble, so the
-  // take comes at most 2 * DEPTH * NI cycles after the cell is presented. A
-  // stall operation holds one more slot, at most once per input while the
-  // cell waits: its next one needs a take and then stall_cycles cycles with
-  // the input's queue empty.
-  localparam int unsigned TAKE_MAX = 2 * DEPTH * NI + NI;
+  // first. One cell is taken in every cycle but the slots of stall
+  // operations. Each input has at most one of those while the cell waits,
+  // because its next one needs a take and then stall_cycles cycles with the
+  // input's queue empty, so the take comes at most DEPTH * NI + NI cycles
+  // after the cell is presented.
+  localparam int unsigned TAKE_MAX = DEPTH * NI + NI;
   localparam int unsigned STALL = CFG.stall_cycles;
   localparam int unsigned STALL_W = $clog2(STALL + 1);
   localparam int unsigned AGE_W = $clog2(TAKE_MAX + 2);
@@ -61,7 +59,6 @@ module fv_bm_answer
   logic           [            NI-1:0]               pop;
   logic           [   INPUT_IDX_W-1:0]               winner;
   logic           [   INPUT_IDX_W-1:0]               round_robin;
-  logic                                              bubble;
   logic                                              loaded;
   logic           [$clog2(NI + 1)-1:0]               load_count;
   logic                                              stage1_valid;
@@ -122,7 +119,6 @@ module fv_bm_answer
       .pop_o          (pop),
       .winner_o       (winner),
       .round_robin_o  (round_robin),
-      .bubble_o       (bubble),
       .loaded_o       (loaded),
       .load_count_o   (load_count),
       .stage1_valid_o (stage1_valid),
@@ -272,7 +268,7 @@ module fv_bm_answer
         takes_left = takes_left + 1'b1;
       end
     end
-    budget = BUDGET_W'(age_q) + BUDGET_W'(bubble) + 2 * takes_left + holds_left;
+    budget = BUDGET_W'(age_q) + takes_left + holds_left;
   end
 
   // ---------------------------------------------------------------------------
@@ -322,7 +318,6 @@ module fv_bm_answer
           assert (stored[i] == '0);
         end
       end
-      if (bubble) assert (take_q[1]);
 
       // Stall operations run in slots that took nothing
       if (stage1_stall) assert (!take_q[1]);

@@ -2,7 +2,8 @@
 // the counters of the next operation's target and sums the admission checks of
 // the cell taken now, and the decision stage adds in the records still in
 // flight, decides a sop and forms the records that the write stage applies a
-// cycle later.
+// cycle later. A sop cut at once is decided for all its cells and counts
+// only the stored one.
 module cs_bm_account_decide
   import cs_bm_pkg::*;
   import cs_bm_account_pkg::*;
@@ -241,10 +242,10 @@ module cs_bm_account_decide
         '{
             check_occ,
             check_forward.occ,
-            minus_bit(check_forward.free_occ),
+            plus_bit(!check_forward.free_occ),
             check_cells,
             ~check_credits,
-            sum_t'(1),
+            '0,
             '0,
             '0,
             '0,
@@ -263,8 +264,8 @@ module cs_bm_account_decide
             ~check_forward.hdr,
             ~check_reserved,
             check_cells,
-            minus_bit(check_free_reserved),
-            sum_t'(5),
+            plus_bit(!check_free_reserved),
+            sum_t'(4),
             '0,
             '0
         }
@@ -278,8 +279,8 @@ module cs_bm_account_decide
             ~check_hdr,
             ~check_forward.hdr,
             ~check_reserved,
-            minus_bit(check_free_reserved),
-            sum_t'(5),
+            plus_bit(!check_free_reserved),
+            sum_t'(4),
             '0,
             '0,
             '0
@@ -297,8 +298,8 @@ module cs_bm_account_decide
             ~check_forward.hdr,
             ~check_reserved,
             ~widen(conf_i.t_h),
-            check_cells + sum_t'(6),
-            minus_bit(check_forward.free_pool | check_free_reserved)
+            check_cells + sum_t'(5),
+            plus_bit(!(check_forward.free_pool | check_free_reserved))
         }
     );
     check_input_q <= add_terms(
@@ -313,8 +314,8 @@ module cs_bm_account_decide
             ~check_forward.hdr,
             ~check_reserved,
             ~widen(conf_i.t_h_n),
-            check_cells + sum_t'(6),
-            minus_bit(check_forward.free_in_shared | check_free_reserved)
+            check_cells + sum_t'(5),
+            plus_bit(!(check_forward.free_in_shared | check_free_reserved))
         }
     );
     check_hdr_q <= add_terms(
@@ -326,8 +327,8 @@ module cs_bm_account_decide
             ~check_reserved,
             ~check_headroom,
             check_cells,
-            minus_bit(check_forward.free_occ && !check_forward.free_shared),
-            sum_t'(4),
+            plus_bit(!(check_forward.free_occ && !check_forward.free_shared)),
+            sum_t'(3),
             '0,
             '0,
             '0
@@ -370,8 +371,8 @@ module cs_bm_account_decide
           target_forward.occ,
           ~target_forward.shared,
           ~target_forward.hdr,
-          sum_t'(2),
-          minus_bit(target_free_reserved),
+          sum_t'(1),
+          plus_bit(!target_free_reserved),
           '0,
           '0,
           '0,
@@ -386,8 +387,8 @@ module cs_bm_account_decide
           target_forward.occ,
           ~target_forward.shared,
           ~target_forward.hdr,
-          sum_t'(2),
-          minus_bit(target_free_reserved),
+          sum_t'(1),
+          plus_bit(!target_free_reserved),
           '0,
           '0,
           '0,
@@ -400,8 +401,8 @@ module cs_bm_account_decide
       '{
           check_credit_q,
           target_forward.occ,
-          minus_bit(target_forward.free_occ),
-          '0,
+          plus_bit(!target_forward.free_occ),
+          sum_t'(-1),
           '0,
           '0,
           '0,
@@ -419,8 +420,8 @@ module cs_bm_account_decide
           target_forward.occ,
           ~target_forward.shared,
           ~target_forward.hdr,
-          sum_t'(2),
-          minus_bit(target_forward.free_pool | target_free_reserved),
+          sum_t'(1),
+          plus_bit(!(target_forward.free_pool | target_free_reserved)),
           '0,
           '0,
           '0,
@@ -435,8 +436,8 @@ module cs_bm_account_decide
           target_forward.occ,
           ~target_forward.shared,
           ~target_forward.hdr,
-          sum_t'(2),
-          minus_bit(target_forward.free_in_shared | target_free_reserved),
+          sum_t'(1),
+          plus_bit(!(target_forward.free_in_shared | target_free_reserved)),
           '0,
           '0,
           '0,
@@ -449,8 +450,8 @@ module cs_bm_account_decide
           check_hdr_q,
           target_forward.occ,
           ~target_forward.shared,
-          sum_t'(1),
-          minus_bit(target_forward.free_occ && !target_forward.free_shared),
+          '0,
+          plus_bit(!(target_forward.free_occ && !target_forward.free_shared)),
           '0,
           '0,
           '0,
@@ -491,8 +492,9 @@ module cs_bm_account_decide
   assign decision_o.admit = admit;
   assign decision_o.kind = admit_kind;
 
-  // Release of a cut packet's cells, headroom first, then shared, then
-  // reserved. A free on the same target in this cycle goes after it.
+  // Release of the cells a cut packet did not store, headroom first, then
+  // shared, then reserved. A free on the same target in this cycle goes after
+  // it.
   sum_t release_count;
   sum_t hdr_left;
   sum_t both_left;
@@ -514,9 +516,9 @@ module cs_bm_account_decide
       '{
           base_hdr_q,
           target_forward.hdr,
-          minus_bit(target_forward.free_hdr),
+          plus_bit(!target_forward.free_hdr),
           ~release_count_q,
-          sum_t'(1),
+          '0,
           '0,
           '0,
           '0,
@@ -532,9 +534,9 @@ module cs_bm_account_decide
           target_forward.hdr,
           base_shared_q,
           target_forward.shared,
-          minus_bit(target_forward.free_hdr | target_forward.free_shared),
+          plus_bit(!(target_forward.free_hdr | target_forward.free_shared)),
           ~release_count_q,
-          sum_t'(1),
+          '0,
           '0,
           '0,
           '0,
@@ -581,6 +583,25 @@ module cs_bm_account_decide
   assign hdr_delta = (hdr_left >= 0) ? -release_count : neg_target_hdr;
   assign shared_delta = (hdr_left >= 0) ? sum_t'(0) : ((both_left >= 0) ? hdr_left :
                                                        neg_target_shared);
+
+  // Admission deltas. A sop cut at once counts its stored cell alone, in the
+  // reserved pool when the decision took a reserved cell (over < 0) and
+  // otherwise where its remainder went.
+  logic cut_at_sop;
+  logic reserved_taken;
+  sum_t placed;
+  sum_t admit_shared_delta;
+  sum_t admit_hdr_delta;
+  logic placed_shared;
+  logic placed_hdr;
+
+  assign cut_at_sop = op_admit_i && op_release_i;
+  assign reserved_taken = over[SUM_W-1];
+  assign placed = cut_at_sop ? plus_bit(!reserved_taken) : remainder;
+  assign admit_shared_delta = {SUM_W{to_shared}} & placed;
+  assign admit_hdr_delta = {SUM_W{to_hdr}} & placed;
+  assign placed_shared = to_shared && !(cut_at_sop && reserved_taken);
+  assign placed_hdr = to_hdr && !(cut_at_sop && reserved_taken);
 
   // Free split. A free needs no pool term and no shared use of its input.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -641,7 +662,7 @@ module cs_bm_account_decide
 
   always_comb begin
     op_record = '0;
-    op_record.valid = (op_admit_i && admit) || op_release_i;
+    op_record.valid = op_admit_i ? admit : op_release_i;
     op_record.input_idx = target_input_q;
     op_record.prio = target_prio_q;
     op_record.occ = COUNT_W'(target_occ);
@@ -649,14 +670,14 @@ module cs_bm_account_decide
     op_record.hdr = target_hdr;
     op_record.in_shared = COUNT_W'(base_in_shared_q + target_forward.in_shared
                                    - sum_t'(target_forward.free_in_shared));
-    if (op_release_i) begin
+    if (op_admit_i) begin
+      op_record.occ_delta = cut_at_sop ? sum_t'(1) : widen_cells(target_cells_q);
+      op_record.shared_delta = admit_shared_delta;
+      op_record.hdr_delta = admit_hdr_delta;
+    end else begin
       op_record.occ_delta = -release_count;
       op_record.shared_delta = shared_delta;
       op_record.hdr_delta = hdr_delta;
-    end else begin
-      op_record.occ_delta = widen_cells(target_cells_q);
-      op_record.shared_delta = to_shared ? remainder : sum_t'(0);
-      op_record.hdr_delta = to_hdr ? remainder : sum_t'(0);
     end
 
     free_record = '0;
@@ -667,13 +688,13 @@ module cs_bm_account_decide
     free_record.prio = free_prio_i;
     // A free on the target of this cycle's operation is released after it,
     // as the decision did not count the free.
-    if (free_record.same && op_release_i) begin
+    if (free_record.same && op_release_i && !op_admit_i) begin
       free_record.from_hdr = (hdr_left > 0);
       free_record.from_shared = (hdr_left <= 0) && (both_left > 0);
     end else begin
-      free_record.from_hdr = !free_hdr_zero || (free_record.same && to_hdr);
+      free_record.from_hdr = !free_hdr_zero || (free_record.same && placed_hdr);
       free_record.from_shared = !free_record.from_hdr
-          && (!free_shared_zero || (free_record.same && to_shared));
+          && (!free_shared_zero || (free_record.same && placed_shared));
     end
     free_record.occ = COUNT_W'(free_occ_base);
     free_record.shared = free_shared_base;
@@ -694,12 +715,16 @@ module cs_bm_account_decide
   else $error("operation on input %0d, priority %0d", target_input_q, target_prio_q);
 
   release_within_use_a :
-  assert property (op_release_i |-> release_count <= target_occ)
+  assert property (op_release_i && !op_admit_i |-> release_count <= target_occ)
   else $error("release of %0d cells beyond the occupancy", release_count);
 
+  cut_cells_a :
+  assert property (cut_at_sop |-> target_cells_q > CELLS_W'(1))
+  else $error("sop of %0d cells cut at once", target_cells_q);
+
   free_counted_a :
-  assert property (free_valid_i |-> free_occ_base > ((free_record.same && op_release_i) ?
-      release_count : sum_t'(0)))
+  assert property (free_valid_i |-> free_occ_base > ((free_record.same && op_release_i
+      && !op_admit_i) ? release_count : sum_t'(0)))
   else $error("free of input %0d, priority %0d with no cell counted", free_input_i, free_prio_i);
 `endif
 

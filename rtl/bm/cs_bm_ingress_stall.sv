@@ -19,8 +19,6 @@ module cs_bm_ingress_stall
     input logic [      INPUT_W-1:0] winner_i,
     input logic [CFG.num_input-1:0] empty_i,
     input logic [CFG.num_input-1:0] open_i,
-    // No stall operation may start in this slot
-    input logic                     block_i,
 
     output logic               hold_o,
     output logic               fire_o,
@@ -69,7 +67,7 @@ module cs_bm_ingress_stall
     end
   end
 
-  assign fire = (ask_q != '0) && !block_i && !soft_reset_i;
+  assign fire = (ask_q != '0) && !soft_reset_i;
 
   always_comb begin
     served = '0;

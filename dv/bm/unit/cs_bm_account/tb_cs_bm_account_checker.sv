@@ -1,13 +1,13 @@
-// Random admissions, releases and frees on one cs_bm_account against a
-// counter model that follows the admission and release rules cell by cell.
-// The bench drives the unit as the ingress does: the target of an operation
-// one cycle ahead, the operation itself in the decision stage.
+// Random admissions, releases, sops cut at once and frees on one
+// cs_bm_account against a counter model that follows the admission and release
+// rules cell by cell, and counts a sop cut at once with its stored cell only. The bench drives the unit as the ingress does: the target
+// of an operation one cycle ahead, the operation itself in the decision stage.
 module tb_cs_bm_account_checker
   import cs_bm_pkg::*;
 #(
     parameter cs_bm_cfg_t CFG = BM_CFG_FORMAL,
     parameter string NAME = "accounting",
-    parameter int COVER_POINTS = 15
+    parameter int COVER_POINTS = 20
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -37,7 +37,12 @@ module tb_cs_bm_account_checker
     COV_BACK_TO_BACK,
     COV_XOFF_ON,
     COV_XOFF_OFF,
-    COV_XOFF_HEADROOM
+    COV_XOFF_HEADROOM,
+    COV_CUT_RESERVED,
+    COV_CUT_SHARED,
+    COV_CUT_HEADROOM,
+    COV_FREE_WITH_CUT,
+    COV_CUT_PART_RESERVED
   } cover_e;
 
   typedef struct {
@@ -51,7 +56,8 @@ module tb_cs_bm_account_checker
   typedef enum int {
     OP_NONE,
     OP_ADMIT,
-    OP_RELEASE
+    OP_RELEASE,
+    OP_CUT
   } op_e;
 
   logic                                                  soft_reset;
@@ -168,45 +174,53 @@ module tb_cs_bm_account_checker
     end
   endtask
 
-  // Admission of n cells of (i,p): the model's decision, and the counters
-  task automatic admit_model(input int i, input int p, input int n, output bit admit,
+  // Admission of n cells of (i,p): the model's decision, and the counters. A
+  // sop cut at once is decided for n cells and counts one, in the reserved
+  // pool if the decision took a reserved cell, else where the rest went.
+  task automatic admit_model(input int i, input int p, input int n, input bit cut, output bit admit,
                              output cs_bm_iev_e kind);
     int reserved;
     int take_reserved;
     int rest;
+    int cells;
+    int placed;
+    cells = cut ? 1 : n;
     if (conf.credit_mode[i]) begin
       admit = (state.occ[i][p] + n <= int'(conf.credits[i][p]));
       kind  = admit ? IEV_ADMIT : IEV_CREDIT;
       if (state.occ[i][p] + n == int'(conf.credits[i][p])) cover_o[COV_CREDIT_FULL]++;
       if (state.occ[i][p] + n == int'(conf.credits[i][p]) + 1) cover_o[COV_CREDIT_OVER]++;
-      if (admit) state.occ[i][p] += n;
+      if (admit) state.occ[i][p] += cells;
       return;
     end
     reserved = state.occ[i][p] - state.shared[i][p] - state.hdr[i][p];
     take_reserved = int'(conf.reserved[i][p]) - reserved;
     if (take_reserved > n) take_reserved = n;
     if (take_reserved < 0) take_reserved = 0;
-    rest  = n - take_reserved;
-    admit = 1;
-    kind  = IEV_ADMIT;
+    rest   = n - take_reserved;
+    placed = cut ? int'(take_reserved == 0) : rest;
+    admit  = 1;
+    kind   = IEV_ADMIT;
     if (rest == 0) begin
       if (reserved + n == int'(conf.reserved[i][p])) cover_o[COV_RESERVED_FULL]++;
-      state.occ[i][p] += n;
+      state.occ[i][p] += cells;
     end else if (state.pool + rest <= int'(conf.t_h)
                  && state.in_shared[i] + rest <= int'(conf.t_h_n)) begin
       if (state.pool + rest == int'(conf.t_h)) cover_o[COV_POOL_FULL]++;
       if (state.in_shared[i] + rest == int'(conf.t_h_n)) cover_o[COV_INPUT_FULL]++;
-      state.occ[i][p] += n;
-      state.shared[i][p] += rest;
-      state.in_shared[i] += rest;
-      state.pool += rest;
+      if (cut && take_reserved > 0) cover_o[COV_CUT_PART_RESERVED]++;
+      state.occ[i][p] += cells;
+      state.shared[i][p] += placed;
+      state.in_shared[i] += placed;
+      state.pool += placed;
     end else begin
       if (state.pool + rest == int'(conf.t_h) + 1) cover_o[COV_POOL_OVER]++;
       if (state.in_shared[i] + rest == int'(conf.t_h_n) + 1) cover_o[COV_INPUT_OVER]++;
       if (conf.lossless[i][p] && state.hdr[i][p] + rest <= int'(conf.headroom[i][p])) begin
         if (state.hdr[i][p] + rest == int'(conf.headroom[i][p])) cover_o[COV_HEADROOM_FULL]++;
-        state.occ[i][p] += n;
-        state.hdr[i][p] += rest;
+        if (cut && take_reserved > 0) cover_o[COV_CUT_PART_RESERVED]++;
+        state.occ[i][p] += cells;
+        state.hdr[i][p] += placed;
       end else begin
         admit = 0;
         kind  = conf.lossless[i][p] ? IEV_HEADROOM : IEV_LOSSY;
@@ -288,15 +302,16 @@ module tb_cs_bm_account_checker
     end
   endtask
 
-  function automatic int random_cells();
-    if (chance(big_percent)) return $urandom_range(1, SMALL ? 12 : 72);
-    return $urandom_range(1, 6);
+  function automatic int random_cells(int least);
+    if (chance(big_percent)) return $urandom_range(least, SMALL ? 12 : 72);
+    return $urandom_range(least, 6);
   endfunction
 
   // One cycle: the operation chosen a cycle ago, a free, the next operation
   task automatic step();
     bit model_admit;
     cs_bm_iev_e model_kind;
+    state_t admitted_from;
     int release_count;
     int free_i;
     int free_p;
@@ -332,6 +347,12 @@ module tb_cs_bm_account_checker
       release_count = 0;
       if (next_op == OP_ADMIT) begin
         op_admit = 1'b1;
+      end else if (next_op == OP_CUT) begin
+        // The ingress names the cells it did not store, which the unit must
+        // not count
+        release_count = next_cells - 1;
+        op_admit = 1'b1;
+        op_release = 1'b1;
       end else if (next_op == OP_RELEASE && next_release > 0) begin
         release_count = next_release;
         op_release = 1'b1;
@@ -347,7 +368,7 @@ module tb_cs_bm_account_checker
             free_i = next_input;
             free_p = next_prio;
           end
-          do_free = state.occ[free_i][free_p] - ((op_release && free_i == next_input
+          do_free = state.occ[free_i][free_p] - ((op_release && !op_admit && free_i == next_input
               && free_p == next_prio) ? release_count : 0) > 0;
         end
       end
@@ -359,7 +380,8 @@ module tb_cs_bm_account_checker
 
       // The model: the decision first, then the operation, then the free
       if (op_admit) begin
-        admit_model(next_input, next_prio, next_cells, model_admit, model_kind);
+        admitted_from = state;
+        admit_model(next_input, next_prio, next_cells, op_release, model_admit, model_kind);
         #1;
         if (decision.admit !== model_admit || (decision.kind !== model_kind)) begin
           fail($sformatf(
@@ -376,10 +398,20 @@ module tb_cs_bm_account_checker
         admissions_o++;
         if (last_op == OP_ADMIT && last_input == next_input && last_prio == next_prio)
           cover_o[COV_BACK_TO_BACK]++;
-        if (do_free && model_admit && free_i == next_input && free_p == next_prio)
-          cover_o[COV_FREE_WITH_ADMISSION]++;
+        if (do_free && model_admit && free_i == next_input && free_p == next_prio) begin
+          if (op_release) cover_o[COV_FREE_WITH_CUT]++;
+          else cover_o[COV_FREE_WITH_ADMISSION]++;
+        end
       end
-      if (op_release) begin
+      if (op_admit && op_release) begin
+        if (model_admit) begin
+          if (state.shared[next_input][next_prio] != admitted_from.shared[next_input][next_prio])
+            cover_o[COV_CUT_SHARED]++;
+          else if (state.hdr[next_input][next_prio] != admitted_from.hdr[next_input][next_prio])
+            cover_o[COV_CUT_HEADROOM]++;
+          else cover_o[COV_CUT_RESERVED]++;
+        end
+      end else if (op_release) begin
         release_model(next_input, next_prio, release_count);
         releases_o++;
         if (do_free && free_i == next_input && free_p == next_prio)
@@ -401,7 +433,7 @@ module tb_cs_bm_account_checker
       next_cells = after_cells;
       after_op = OP_NONE;
       if (quiet == 0 && chance(op_percent)) begin
-        after_op = chance(75) ? OP_ADMIT : OP_RELEASE;
+        after_op = chance(75) ? OP_ADMIT : (chance(50) ? OP_RELEASE : OP_CUT);
         if (chance(40)) begin
           after_input = next_input;
           after_prio  = next_prio;
@@ -409,14 +441,16 @@ module tb_cs_bm_account_checker
           after_input = $urandom_range(NI - 1);
           after_prio  = $urandom_range(NQ - 1);
         end
-        after_cells = random_cells();
+        after_cells = random_cells(after_op == OP_CUT ? 2 : 1);
       end
     end
 
     // The release goes out with its target, sized on the counters as they
     // stand after this cycle
     next_release = 0;
-    if (next_op == OP_RELEASE && state.occ[next_input][next_prio] > 0) begin
+    if (next_op == OP_CUT) begin
+      next_release = next_cells - 1;
+    end else if (next_op == OP_RELEASE && state.occ[next_input][next_prio] > 0) begin
       next_release = $urandom_range(
           1, state.occ[next_input][next_prio] < 8 ? state.occ[next_input][next_prio] : 8);
     end

@@ -219,11 +219,6 @@ module tb_cs_bm_ingress_checker
   int           pool_model;
   free_event_t  free_events      [ $];
   int           next_model_cycle;
-  bit           follow_pending;
-  int           follow_cycle;
-  int           follow_input;
-  int           follow_prio;
-  int           follow_cells;
   bit           enable_history   [int] [NI];
   int           in_use_since     [int];
   int           freed_at         [int];
@@ -444,46 +439,47 @@ module tb_cs_bm_ingress_checker
     end
   endtask
 
-  function automatic cs_bm_iev_e admit_model(int i, int p, int n);
+  // A sop cut at once is decided for n cells and counts only its stored cell,
+  // in the reserved pool if the decision took a reserved cell
+  function automatic cs_bm_iev_e admit_model(int i, int p, int n, bit cut);
     int reserved;
     int take_reserved;
     int rest;
+    int cells;
+    int placed;
+    cells = cut ? 1 : n;
     if (conf.credit_mode[i]) begin
       if (occ_model[i][p] + n > int'(conf.credits[i][p])) return IEV_CREDIT;
-      occ_model[i][p] += n;
+      occ_model[i][p] += cells;
       return IEV_ADMIT;
     end
     reserved = occ_model[i][p] - shared_model[i][p] - hdr_model[i][p];
     take_reserved = int'(conf.reserved[i][p]) - reserved;
     if (take_reserved > n) take_reserved = n;
-    rest = n - take_reserved;
+    rest   = n - take_reserved;
+    placed = cut ? int'(take_reserved <= 0) : rest;
     if (rest == 0) begin
-      occ_model[i][p] += n;
+      occ_model[i][p] += cells;
       return IEV_ADMIT;
     end
     if (pool_model + rest <= int'(conf.t_h) && in_shared_model[i] + rest <= int'(conf.t_h_n)) begin
-      occ_model[i][p] += n;
-      shared_model[i][p] += rest;
-      in_shared_model[i] += rest;
-      pool_model += rest;
+      occ_model[i][p] += cells;
+      shared_model[i][p] += placed;
+      in_shared_model[i] += placed;
+      pool_model += placed;
       return IEV_ADMIT;
     end
     if (conf.lossless[i][p] && hdr_model[i][p] + rest <= int'(conf.headroom[i][p])) begin
-      occ_model[i][p] += n;
-      hdr_model[i][p] += rest;
+      occ_model[i][p] += cells;
+      hdr_model[i][p] += placed;
       return IEV_ADMIT;
     end
     return conf.lossless[i][p] ? IEV_HEADROOM : IEV_LOSSY;
   endfunction
 
-  // Frees of a cycle come after that cycle's operation, and the release of a
-  // packet cut at its sop takes the operation slot of the cycle after it.
+  // Frees of a cycle come after that cycle's operation
   task automatic advance_model(int decision_cycle);
     while (next_model_cycle < decision_cycle) begin
-      if (follow_pending && follow_cycle == next_model_cycle) begin
-        release_cells_model(follow_input, follow_prio, follow_cells);
-        follow_pending = 0;
-      end
       while (free_events.size() > 0 && free_events[0].cycle == next_model_cycle) begin
         release_cells_model(free_events[0].input_idx, free_events[0].prio, 1);
         void'(free_events.pop_front());
@@ -566,7 +562,7 @@ module tb_cs_bm_ingress_checker
       return;
     end
     advance_model(decision_cycle);
-    kind = admit_model(i, int'(c.prio), n);
+    kind = admit_model(i, int'(c.prio), n, c.eop && n > 1);
     result.event_valid = 1;
     result.event_kind = kind;
     model[i].cells = n;
@@ -599,13 +595,8 @@ module tb_cs_bm_ingress_checker
       appended(i, 1, 1, result);
       result.malformed = MAL_CUT;
       result.err_valid = 1;
-      result.err_code = BERR_MALFORMED;
-      model[i].state = IN_IDLE;
-      follow_pending = 1;
-      follow_cycle = decision_cycle + 1;
-      follow_input = i;
-      follow_prio = int'(c.prio);
-      follow_cells = n - 1;
+      result.err_code  = BERR_MALFORMED;
+      model[i].state   = IN_IDLE;
     end
   endtask
 
@@ -1019,7 +1010,6 @@ module tb_cs_bm_ingress_checker
     if (hard) cut_taken_at = -10;
     pool_model = 0;
     free_events.delete();
-    follow_pending = 0;
     in_use_since.delete();
     if (hard) freed_at.delete();
     queued.delete();
