@@ -39,6 +39,8 @@ module fv_bm_answer
   localparam int unsigned STALL = CFG.stall_cycles;
   localparam int unsigned STALL_W = $clog2(STALL + 1);
   localparam int unsigned AGE_W = $clog2(TAKE_MAX + 2);
+  // The cycles since a take reach past the stall count
+  localparam int unsigned SINCE_W = $clog2(((TAKE_MAX > STALL) ? TAKE_MAX : STALL) + 2);
   localparam int unsigned BUDGET_W = AGE_W + 2;
 
   // ---------------------------------------------------------------------------
@@ -216,7 +218,7 @@ module fv_bm_answer
 
   // Cycles since each input's last take, and the inputs that had a stall
   // operation while the cell waits and took a cell after it
-  logic [      NI-1:0][AGE_W-1:0] since_take_q;
+  logic [      NI-1:0][SINCE_W-1:0] since_take_q;
   logic [      NI-1:0]            spent_q;
   logic [      NI-1:0]            took_since_q;
   logic [BUDGET_W-1:0]            holds_left;
@@ -228,7 +230,7 @@ module fv_bm_answer
       took_since_q <= '0;
     end else begin
       for (int j = 0; j < NI; j++) begin
-        if (pop[j]) since_take_q[j] <= AGE_W'(1);
+        if (pop[j]) since_take_q[j] <= SINCE_W'(1);
         else if (since_take_q[j] != '1) since_take_q[j] <= since_take_q[j] + 1'b1;
         if (!following_q || taken) begin
           spent_q[j]      <= 1'b0;
@@ -327,11 +329,11 @@ module fv_bm_answer
         assert (stall_count[j] <= STALL_W'(STALL));
         if (ask[j]) assert (stall_count[j] == STALL_W'(STALL));
         assert (since_take_q[j] != '0);
-        if (since_take_q[j] == AGE_W'(1)) assert (take_q[1] && winner_q[1] == INPUT_IDX_W'(j));
-        if (since_take_q[j] == AGE_W'(2)) assert (take_q[2] && winner_q[2] == INPUT_IDX_W'(j));
+        if (since_take_q[j] == SINCE_W'(1)) assert (take_q[1] && winner_q[1] == INPUT_IDX_W'(j));
+        if (since_take_q[j] == SINCE_W'(2)) assert (take_q[2] && winner_q[2] == INPUT_IDX_W'(j));
         // An input counts from the cycle after its last take
         if (stall_count[j] != '0) begin
-          assert ((AGE_W + 1)'(stall_count[j]) + 1 <= (AGE_W + 1)'(since_take_q[j]));
+          assert ((SINCE_W + 1)'(stall_count[j]) + 1 <= (SINCE_W + 1)'(since_take_q[j]));
         end
         // A stall operation restarts its input's count
         if (stage1_stall && stage1_input == INPUT_W'(j)) assert (stall_count[j] == '0);

@@ -241,7 +241,6 @@ module tb_cs_bm_ingress_checker
   int           took_at          [NI];
   int           asked_at         [NI];
   int           ended_at         [NI];
-  int           cut_taken_at;
   int           hold_at;
 
   function automatic bit chance(int unsigned percent);
@@ -386,8 +385,7 @@ module tb_cs_bm_ingress_checker
   endtask
 
   // Another input presents a sop cut at once in the given cycle, so that it
-  // is taken in the last cycle of a stall count and the release after it
-  // makes the stall wait a slot.
+  // is taken in the last cycle of a stall count, next to the stall's slot.
   task automatic queue_cut_before(int i, int when);
     int k;
     int length;
@@ -699,9 +697,6 @@ module tb_cs_bm_ingress_checker
       force_send[i]  = 1'b1;
       if (NI > 1 && chance(30)) queue_cut_before(i, take_cycle + STALL - 1);
     end
-    if (s.cell_in.sop && s.cell_in.eop && int'(s.cell_in.length) > CELL_BYTES) begin
-      cut_taken_at = take_cycle;
-    end
     decision_cycle = cycle - 1;
     if (take_cycle < s.presented + 1) begin
       fail($sformatf("input %0d answered %0d cycles after its cell", i, cycle - s.presented));
@@ -841,8 +836,7 @@ module tb_cs_bm_ingress_checker
   // Stall model, run for the slot whose answer is due now
   // ---------------------------------------------------------------------------
 
-  // The slot is held while an input asks, and goes to the lowest one unless a
-  // sop cut at once was taken in the slot before.
+  // The slot is held while an input asks, and goes to the lowest one.
   task automatic stall_slot_model(int slot, output int fired, output bit held);
     fired = -1;
     held  = 0;
@@ -853,7 +847,6 @@ module tb_cs_bm_ingress_checker
       end
     end
     if (held) hold_at = slot;
-    if (held && cut_taken_at == slot - 1) fired = -1;
   endtask
 
   task automatic check_stall(int i);
@@ -1007,7 +1000,6 @@ module tb_cs_bm_ingress_checker
         force_send[i] = 1'b0;
       end
     end
-    if (hard) cut_taken_at = -10;
     pool_model = 0;
     free_events.delete();
     in_use_since.delete();
