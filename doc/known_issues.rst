@@ -241,6 +241,18 @@ there. These items are open.
   The accounting alone meets the clock with 15.7 ps to spare. The queue
   path does not pass through the accounting, so part of the miss is the
   spread between runs that the engine's item above describes.
+* A packet cut after its sop (eop before its last cell, a sop inside it, or
+  a stall end) releases its unstored cells headroom first, then shared, then
+  reserved, whichever pool they were admitted to. Beside headroom cells of
+  the same input and priority, a packet admitted to the shared pool and cut
+  early therefore leaves those headroom cells counted as shared: for
+  example, with 19 headroom cells held on a paused port, the pool at 180 of
+  a ``T_H`` of 200, and a 20-cell packet in the shared pool that stops after
+  its first cell, the pool stays at 200 and every input stays in XOFF until
+  those cells leave. A packet cut at its own sop no longer does this, since
+  it counts only its stored cell. Releasing from the pool that the packet's
+  remainder went to would need that split kept per input in the ingress.
+  Found by a review of the stall rule, and not covered by a test.
 * The control unit is about half of the block's cells, for its 192 32-bit
   counters, each with its own incrementer, and its two 4.7 kbit
   configuration sets. Counters in a RAM with a shared read-modify-write would

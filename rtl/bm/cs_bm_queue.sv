@@ -147,6 +147,7 @@ module cs_bm_queue
   step_result_t                      port_result           [NP];
   step_result_t                      result;
   logic            [         NP-1:0] port_pkt_write;
+  logic            [         NP-1:0] port_append;
   logic            [     ADDR_W-1:0] port_pkt_waddr        [NP];
   logic            [    COUNT_W-1:0] queue_cells           [NP] [NQ];
   logic            [    COUNT_W-1:0] queue_packets         [NP] [NQ];
@@ -543,6 +544,7 @@ module cs_bm_queue
       end
     end
 
+    assign port_append[p] = append_port;
     assign port_pkt_write[p] = append_port && keep_head[append_i.prio[PRIO_AW-1:0]];
     assign port_pkt_waddr[p] = tail_q[append_i.prio[PRIO_AW-1:0]];
 
@@ -618,10 +620,12 @@ module cs_bm_queue
   assign pkt_re = result.pkt_re;
   assign pkt_raddr = result.pkt_addr;
 
+  // The address follows the append alone, and only the enable waits for
+  // the walk's step, because the step's outcome arrives late in the cycle.
   always_comb begin
     pkt_waddr = '0;
     for (int port = 0; port < NP; port++) begin
-      pkt_waddr |= {ADDR_W{port_pkt_write[port]}} & port_pkt_waddr[port];
+      pkt_waddr |= {ADDR_W{port_append[port]}} & port_pkt_waddr[port];
     end
   end
 
