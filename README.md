@@ -212,7 +212,7 @@ make formal BLOCK=bm PROP=addresses         # one proof at 2 inputs, 2 ports, 2 
 2 inputs, 2 ports, 2 priorities and 32 cells (`formal/bm/README.rst`): the
 answer bound and the free list's address ownership by k-induction, and
 address ownership on the top level, queue order and the counters as bounded
-checks of depth 20, 22 and 7. They pass in 497 s of CPU (`make formal
+checks of depth 20, 22 and 7. They pass in 495 s of CPU (`make formal
 BLOCK=bm`) and are not in CI yet, and neither are the block's coverage and
 its layout.
 
