@@ -230,17 +230,16 @@ there. These items are open.
   testbench changes: 26 passed, and ``err_sbe`` and ``err_dbe_free`` failed
   because the RAM fault tap does not flip the free FIFO's read data there).
 * Timing at 400 MHz is not met on the netlist as written. ``make synth
-  BLOCK=bm`` gives a worst slack of -148.7 ps and a total of -19.4 ns at the
-  slow corner, while the layout estimate meets the clock with 24.4 ps to
-  spare (216,875 cells, 41,154 flops). The paths that miss run from the
-  accounting's registered match of the record in flight through the
-  admission decision into the ingress's packet state (-148.7 ps) and into
-  its address held ahead (-28.6 ps), and from a queue's state to the
-  packet-link RAM's write address (-63.7 ps). About 440 ps of the first path
-  is the decision's load on the packet state of every input, in the ingress.
-  The accounting alone meets the clock with 15.7 ps to spare. The queue
-  path does not pass through the accounting, so part of the miss is the
-  spread between runs that the engine's item above describes.
+  BLOCK=bm`` gives a worst slack of -32.1 ps and a total of -0.4 ns at the
+  slow corner, while the layout estimate meets the clock with 13.0 ps to
+  spare (217,051 cells, 41,259 flops). The paths that miss run from a port's
+  walk state in the queue unit through the shared link read to the head
+  registers of other ports. The same queue paths gave anything from
+  +134.8 ps to -235.0 ps in runs of this day that changed only the ingress
+  and the accounting, so the figure moves with the spread between runs that
+  the engine's item above describes. The accounting's path into the
+  ingress, which missed by up to 148.7 ps in earlier runs of the day, has at
+  least +94.8 ps in the last two.
 * A packet cut after its sop (eop before its last cell, a sop inside it, or
   a stall end) releases its unstored cells headroom first, then shared, then
   reserved, whichever pool they were admitted to. Beside headroom cells of

@@ -231,6 +231,6 @@ Measured results of the block, each with the make target that measured it
 | Credit input, 9,216-byte packets | line rate at the stated credits, lower below | 270 credits: 100.0 %; 108 credits: 77.0 % | `make test BLOCK=bm TEST=credit_rate SEED=1` |
 | Two blocks feeding each other, partitioning on | progress | 2,413 to 2,452 cells per 10,000 cycles into each local sink | `make test BLOCK=bm TEST=deadlock_partition SEED=1` |
 | Same, partition limit at the whole pool | the watchdog reports the deadlock | reported at cycle 9,955 | `make test BLOCK=bm TEST=deadlock_watchdog SEED=1` |
-| Clock at the ASAP7 slow corner, netlist as written | 2.5 ns | worst -148.7 ps, total -19.4 ns (missed) | `make synth BLOCK=bm` |
-| Same, layout estimate | no negative slack | +24.4 ps | `make synth BLOCK=bm` |
-| Size at 8,192 cells | | 216,875 cells, 41,154 flops, 192 register-file macros, 86,379 um2 | `make synth BLOCK=bm` |
+| Clock at the ASAP7 slow corner, netlist as written | 2.5 ns | worst -32.1 ps, total -0.4 ns (missed) | `make synth BLOCK=bm` |
+| Same, layout estimate | no negative slack | +13.0 ps | `make synth BLOCK=bm` |
+| Size at 8,192 cells | | 217,051 cells, 41,259 flops, 192 register-file macros, 86,441 um2 | `make synth BLOCK=bm` |
