@@ -178,8 +178,9 @@ datapath keeps the cells themselves at the addresses the block gives out.
 - Admission per packet at its sop: reserved cells, then the shared pool under
   `T_H` and the per-input partition limit `T_H_N`, then headroom for
   lossless priorities; credit inputs against their credits. Cut, overlong and
-  malformed packets end as bad packets or are discarded, and every address
-  comes back.
+  malformed packets end as bad packets or are discarded, a packet whose
+  sender breaks off ends after a stated number of cycles without a cell, and
+  every address comes back.
 - XOFF and XON per input and priority with hysteresis and a headroom term,
   one PFC request per input with refresh; credit returns summed per priority,
   with `set` at enable and after a soft reset.
@@ -193,7 +194,7 @@ datapath keeps the cells themselves at the addresses the block gives out.
 
 The block is described in `doc/bm/`: `specification.rst`, `interface.rst`
 (ports, credits, registers, commands and what happens when requests meet),
-one chapter per unit and `test_plan.rst`. Its review rows are B1 to B9 of
+one chapter per unit and `test_plan.rst`. Its review rows are B1 to B15 of
 `doc/design_review.rst`, and its open items are in the "Buffer manager"
 section of `doc/known_issues.rst`. Every make target takes the block as
 `BLOCK=bm`:
