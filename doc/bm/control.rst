@@ -161,25 +161,25 @@ so a read that starts two cycles after an event sees it. All counters are 32
 bits, saturate and clear at a soft reset. The events of the cycle of the soft
 reset pulse are not counted.
 
-========================  =========================================================
-Register                  Counted
-========================  =========================================================
-``ADMITTED(k)``           ``IEV_ADMIT`` of input and priority k
-``DROPPED(k)``            ``IEV_LOSSY``, ``IEV_HEADROOM`` and ``IEV_CREDIT`` of k
-``HEADROOM_OVF(i)``       ``IEV_HEADROOM`` of input i
-``CREDIT_VIOL(i)``        ``IEV_CREDIT`` of input i
-``MALFORMED(i)``          every event of input i with a malformed kind other than
-                          ``MAL_NONE``, and every ``IEV_MALFORMED``
-``DISABLED_DROPS(i)``     ``IEV_DISABLED`` of input i
-``XOFF_COUNT(k)``         each cycle in which ``xoff_i`` of k rises
-``HEADROOM_PEAK(k)``      the largest ``headroom_use`` of k seen
-``SBE_LINK``, ``SBE_PKT``  ``queue_sbe_i[0]``, ``queue_sbe_i[1]``
-``SBE_FREE``              ``free_sbe_i``
-``DBE_LINK``, ``DBE_PKT``  queue error records with ``BERR_LINK_DBE``, ``BERR_PKT_DBE``
-``DBE_FREE``              free list error records with ``BERR_FREE_DBE``
-``LOST_CELLS``            the ``count`` of each queue record, and 1 for each free
-                          list record
-========================  =========================================================
+==========================  =========================================================
+Register                    Counted
+==========================  =========================================================
+``ADMITTED(k)``             ``IEV_ADMIT`` of input and priority k
+``DROPPED(k)``              ``IEV_LOSSY``, ``IEV_HEADROOM`` and ``IEV_CREDIT`` of k
+``HEADROOM_OVF(i)``         ``IEV_HEADROOM`` of input i
+``CREDIT_VIOL(i)``          ``IEV_CREDIT`` of input i
+``MALFORMED(i)``            every event of input i with a malformed kind other than
+                            ``MAL_NONE``, and every ``IEV_MALFORMED``
+``DISABLED_DROPS(i)``       ``IEV_DISABLED`` of input i
+``XOFF_COUNT(k)``           each cycle in which ``xoff_i`` of k rises
+``HEADROOM_PEAK(k)``        the largest ``headroom_use`` of k seen
+``SBE_LINK``, ``SBE_PKT``   ``queue_sbe_i[0]``, ``queue_sbe_i[1]``
+``SBE_FREE``                ``free_sbe_i``
+``DBE_LINK``, ``DBE_PKT``   queue error records with ``BERR_LINK_DBE``, ``BERR_PKT_DBE``
+``DBE_FREE``                free list error records with ``BERR_FREE_DBE``
+``LOST_CELLS``              the ``count`` of each queue record, and 1 for each free
+                            list record
+==========================  =========================================================
 
 A sop that is admitted and is cut or overlong in the same cell (a sop with
 eop for a packet of more than one cell, or a one-cell sop without eop)
