@@ -66,8 +66,14 @@ Failing tests and missed targets
   unit bench alone took 16 minutes), and the proofs need about 58 minutes of
   CPU time. The run fits the 120 minutes that CI allows. A shorter run needs
   the proof harness work of the next section and fewer or cheaper Verilator
-  builds (one top-level build with the size as a run-time choice, or a lower
-  C++ optimization level for the coverage builds), neither of which was tried.
+  builds. A lower C++ optimization level for the coverage builds was
+  measured and does not help: the hot code at -O1 came within about 1 % of
+  the default -Os over the whole step, and everything at -O0 makes the runs
+  four to five times slower (``dv/coverage/README.rst``). One top-level build
+  with the size as a run-time choice, a compile cache for the Verilator
+  support library (about 340 s of CPU over 14 builds) and a smaller
+  configuration for the pacer's unit bench (about 500 s of CPU to compile)
+  were not tried.
 * Under heavy load on the machine the simulator can stop with "starting
   anew (... internal fault ...)" and then run into the runner's time-out.
   ``dbe_recv 1``, ``throughput_strict 1``, ``wait_sweep 1``, ``dbe_poison 2``
