@@ -54,6 +54,7 @@ class cs_bm_model;
   logic [ADDR_W-1:0] link_faults[$];
   logic [ADDR_W-1:0] packet_faults[$];
   longint unsigned t_ns_at[8];
+  longint unsigned now;
 
   // Releases that a later admission may or may not count
   release_t pending[$];
@@ -229,6 +230,8 @@ class cs_bm_model;
     entry.prio_known = prio_known;
     entry.count = count;
     entry.count_known = count_known;
+    entry.cycle = now;
+    entry.latest = now;
     if (log.size() >= cfg.log_depth) begin
       log_dropped++;
       irq_status[1] = 1;
@@ -485,13 +488,16 @@ class cs_bm_model;
   // Later cells find the input discarding up to the next sop; the error is
   // counted and logged now, and the append and release wait
   function void stall_decide(int unsigned i, longint unsigned cycle);
+    int unsigned logged = log.size();
     $display("model: input %0d's packet %0d ends as stalled in cycle %0d, its last enq_rsp in cycle %0d",
              i, current[i].id, cycle, last_rsp[i]);
     stall_cuts++;
+    stall_bound[i] = last_rsp[i] + cfg.stall_cycles + 8 + cfg.num_input;
     count_malformed(i, MAL_STALL, current[i].prio, 1);
+    // The block logs it when it serves the stall end, up to the bound
+    if (log.size() > logged) log[$].latest = stall_bound[i] + 3;
     stall_packet[i] = current[i];
     stall_from[i] = cycle;
-    stall_bound[i] = last_rsp[i] + cfg.stall_cycles + 8 + cfg.num_input;
     current[i] = null;
     state[i] = IN_SKIP;
   endfunction
@@ -567,8 +573,11 @@ class cs_bm_model;
     if (admit_fits(acct, i, c.prio, n, seen_drop)) begin
       without = acct.decide(active, i, c.prio, n);
       for (int j = 0; j < cfg.num_input; j++)
-        if (stall_pending(j) && stall_trial(j).decide(active, i, c.prio, n).kind != without.kind)
-          stall_guessed++;
+        if (stall_pending(j)) begin
+          cs_bm_acct released = stall_trial(j);
+          if (released.decide(active, i, c.prio, n).kind != without.kind) stall_guessed++;
+          stall_order_slack(released, i, c.prio, n, c.eop && n > 1);
+        end
       return;
     end
     for (int j = 0; j < cfg.num_input; j++)
@@ -579,6 +588,39 @@ class cs_bm_model;
     if (admit_fits(stall_trial_all(), i, c.prio, n, seen_drop))
       for (int j = 0; j < cfg.num_input; j++)
         stall_apply(j, cycle, $sformatf("the decision of a sop of input %0d", i));
+  endfunction
+
+  // The block may count a stall end's release, and the frees pending in the
+  // window, before this sop's update or after it. Each order is allowed, and
+  // each can give the XOFF state a different number of rises, so XOFF_COUNT
+  // may differ from the model's by the spread of the orders.
+  function void stall_order_slack(cs_bm_acct released, int unsigned i, int unsigned p,
+                                  int unsigned n, bit cut_at_sop);
+    cs_bm_acct from[2];
+    longint unsigned low[NUM_QUEUE_MAX];
+    longint unsigned high[NUM_QUEUE_MAX];
+    from[0] = acct;
+    from[1] = released;
+    for (int k = 0; k < NUM_QUEUE_MAX; k++) begin
+      low[k] = '1;
+      high[k] = 0;
+    end
+    foreach (from[f])
+      for (int m = 0; m <= pending.size(); m++) begin
+        cs_bm_acct::state_t was = from[f].save();
+        for (int r = 0; r < m; r++)
+          from[f].release_cell(active, pending[r].input_idx, pending[r].prio);
+        from[f].eval_dirty(active);
+        from[f].apply(active, i, p, n, from[f].decide(active, i, p, n), cut_at_sop);
+        from[f].eval_dirty(active);
+        for (int k = 0; k < NUM_QUEUE_MAX; k++) begin
+          longint unsigned rises = from[f].xoff_count[k] - was.xoff_count[k];
+          if (rises < low[k]) low[k] = rises;
+          if (rises > high[k]) high[k] = rises;
+        end
+        from[f].restore(was);
+      end
+    for (int k = 0; k < NUM_QUEUE_MAX; k++) acct.xoff_slack[k] += int'(high[k] - low[k]);
   endfunction
 
   // A packet start on deq that the head of its queue does not explain can be
@@ -608,6 +650,7 @@ class cs_bm_model;
 
   function void note_time(longint unsigned cycle, logic [63:0] t_ns);
     t_ns_at[cycle%8] = t_ns;
+    now = cycle;
   endfunction
 
   function longint unsigned time_at(longint unsigned cycle);
@@ -857,6 +900,31 @@ class cs_bm_model;
     endcase
     known = 0;
     return 0;
+  endfunction
+
+  // A stall's entry that the block shows after the entry behind it in the
+  // model moves down one place, if that entry was logged within the stall's
+  // window
+  function void log_follow(logic [31:0] seen);
+    cs_bm_log_entry_t stall;
+    logic [31:0] mask;
+    logic [31:0] data;
+    logic [31:0] data_mask;
+    if (log.size() < 2 || log[0].latest <= log[0].cycle || log[1].cycle > log[0].latest) return;
+    if ((log_info(mask, data, data_mask) & mask) == (seen & mask)) return;
+    stall = log[0];
+    log[0] = log[1];
+    log[1] = stall;
+    if ((log_info(mask, data, data_mask) & mask) == (seen & mask)) return;
+    log[1] = log[0];
+    log[0] = stall;
+  endfunction
+
+  // XOFF_COUNT may stand this far from the model's count
+  function int unsigned read_slack(logic [12:0] addr);
+    int unsigned k = (addr & 13'hFF) >> 2;
+    if ((addr & 13'h1F00) != REG_XOFF_COUNT || !active.in_range(k)) return 0;
+    return acct.xoff_slack[k];
   endfunction
 
   // The oldest log entry as LOG_INFO shows it, with the mask of the fields

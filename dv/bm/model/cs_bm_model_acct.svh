@@ -26,6 +26,9 @@ class cs_bm_acct;
   bit xoff[NUM_QUEUE_MAX];
   longint unsigned xoff_count[NUM_QUEUE_MAX];
   int hdr_peak[NUM_QUEUE_MAX];
+  // How far XOFF_COUNT may stand from xoff_count, because a stall end's
+  // release may land on either side of a sop's update
+  int xoff_slack[NUM_QUEUE_MAX];
 
   // Per-input XOFF state changes, kept for the pfc_tx checks, and the
   // inputs whose counters moved since the last evaluation
@@ -33,6 +36,22 @@ class cs_bm_acct;
   bit dirty[NUM_INPUT_MAX];
   bit pool_high;
   bit pool_low;
+
+  // Everything that an admission and its evaluation change, as plain values
+  typedef struct {
+    int occ[NUM_QUEUE_MAX];
+    int shr[NUM_QUEUE_MAX];
+    int hdr[NUM_QUEUE_MAX];
+    int in_shared[NUM_INPUT_MAX];
+    int pool;
+    bit xoff[NUM_QUEUE_MAX];
+    longint unsigned xoff_count[NUM_QUEUE_MAX];
+    int hdr_peak[NUM_QUEUE_MAX];
+    bit changed[NUM_INPUT_MAX];
+    bit dirty[NUM_INPUT_MAX];
+    bit pool_high;
+    bit pool_low;
+  } state_t;
 
   function new();
     clear();
@@ -45,6 +64,7 @@ class cs_bm_acct;
       hdr[k] = 0;
       xoff[k] = 0;
       xoff_count[k] = 0;
+      xoff_slack[k] = 0;
       hdr_peak[k] = 0;
     end
     for (int i = 0; i < NUM_INPUT_MAX; i++) begin
@@ -66,12 +86,47 @@ class cs_bm_acct;
     other.pool = pool;
     other.xoff = xoff;
     other.xoff_count = xoff_count;
+    other.xoff_slack = xoff_slack;
     other.hdr_peak = hdr_peak;
     other.changed = changed;
     other.dirty = dirty;
     other.pool_high = pool_high;
     other.pool_low = pool_low;
     return other;
+  endfunction
+
+  // A trial undone with restore makes no object, so it leaves the thread's
+  // random numbers alone
+  function state_t save();
+    state_t state;
+    state.occ = occ;
+    state.shr = shr;
+    state.hdr = hdr;
+    state.in_shared = in_shared;
+    state.pool = pool;
+    state.xoff = xoff;
+    state.xoff_count = xoff_count;
+    state.hdr_peak = hdr_peak;
+    state.changed = changed;
+    state.dirty = dirty;
+    state.pool_high = pool_high;
+    state.pool_low = pool_low;
+    return state;
+  endfunction
+
+  function void restore(state_t state);
+    occ = state.occ;
+    shr = state.shr;
+    hdr = state.hdr;
+    in_shared = state.in_shared;
+    pool = state.pool;
+    xoff = state.xoff;
+    xoff_count = state.xoff_count;
+    hdr_peak = state.hdr_peak;
+    changed = state.changed;
+    dirty = state.dirty;
+    pool_high = state.pool_high;
+    pool_low = state.pool_low;
   endfunction
 
   function bit same(cs_bm_acct other);

@@ -51,6 +51,9 @@ typedef struct {
   bit               prio_known;
   int unsigned      count;
   bit               count_known;
+  // Cycle logged, and the last cycle in which the block may log it
+  longint unsigned  cycle;
+  longint unsigned  latest;
 } cs_bm_log_entry_t;
 
 typedef enum {

@@ -706,9 +706,20 @@ class cs_bm_env;
   task check_register(logic [12:0] addr);
     bit known;
     logic [31:0] expected;
+    logic [31:0] data;
+    int unsigned slack;
     model.settle();
     expected = model.expect_read(addr, known);
-    if (known) read_check(addr, expected, '1);
+    if (!known) return;
+    slack = model.read_slack(addr);
+    if (slack == 0) begin
+      read_check(addr, expected, '1);
+      return;
+    end
+    read_ok(addr, data);
+    if (longint'(data) + slack < longint'(expected) || longint'(data) > longint'(expected) + slack)
+      bm_error($sformatf("%s: register 0x%04h read 0x%08h, expected 0x%08h within %0d", name, addr,
+                         data, expected, slack));
   endtask
 
   // The staged set as a whole: every field of the model's set
@@ -917,6 +928,8 @@ class cs_bm_env;
     int unsigned entries = model.log.size();
     read_check(REG_LOG_LEVEL, entries, '1, "LOG_LEVEL");
     for (int e = 0; e <= entries; e++) begin
+      read_ok(REG_LOG_INFO, info);
+      model.log_follow(info);
       expected = model.log_info(mask, data, data_mask);
       if (debug) begin
         logic [31:0] seen;

@@ -33,13 +33,15 @@ class cs_bm_test;
 
   // Figures of the run
   virtual function void report();
+    int unsigned slack = 0;
     $display("%s: %0d cells taken, %0d sent, %0d lossy and %0d lossless packets dropped, %0d PFC requests repeated as refresh, admission window: %0d decided by the drop flag, %0d guessed",
              env.name, env.enq_count, env.deq_count, env.model.lossy_drops,
              env.model.lossless_drops, env.refreshes, env.model.window_ambiguous,
              env.model.window_guessed);
+    foreach (env.model.acct.xoff_slack[k]) slack += env.model.acct.xoff_slack[k];
     if (env.model.stall_cuts != 0)
-      $display("%s: %0d open packets ended as stalled, %0d of them appended at the bound, %0d sop decisions guessed",
-               env.name, env.model.stall_cuts, env.model.stall_late, env.model.stall_guessed);
+      $display("%s: %0d open packets ended as stalled, %0d of them appended at the bound, %0d sop decisions guessed, %0d XOFF rises either way",
+               env.name, env.model.stall_cuts, env.model.stall_late, env.model.stall_guessed, slack);
     if (peer != null)
       $display("%s: %0d cells taken, %0d sent, %0d PFC requests repeated as refresh", peer.name,
                peer.enq_count, peer.deq_count, peer.refreshes);
