@@ -184,11 +184,18 @@ class cs_bm_source;
     return t_ns < pause_until[prio];
   endfunction
 
+  // A sop past the maximum length, or a packet sent past its last cell, can
+  // ask for more cells than the whole allocation. The sender then starts it
+  // once it holds every credit, because it would wait for ever otherwise.
   function bit may_start(cs_bm_send packet, logic [63:0] t_ns, longint unsigned cycle);
+    int unsigned prio = packet.prio % NUM_PRIO_MAX;
+    int unsigned needed = packet.cells > cells_for(packet.length) ? packet.cells
+                                                                  : cells_for(packet.length);
     if (packet.at > cycle) return 0;
-    if (credit_mode && !packet.ignore_credits)
-      return set_seen[packet.prio % NUM_PRIO_MAX] && credits[packet.prio % NUM_PRIO_MAX] >= int'(packet.cells > cells_for(packet.length) ? packet.cells
-                                                   : cells_for(packet.length));
+    if (credit_mode && !packet.ignore_credits) begin
+      if (needed > credit_limit[prio]) needed = credit_limit[prio];
+      return set_seen[prio] && credits[prio] >= int'(needed);
+    end
     return packet.ignore_pause || !paused(packet.prio, t_ns);
   endfunction
 
