@@ -79,6 +79,10 @@ class cs_bm_model;
   // Cells of frozen queues, which stay stored until a soft reset
   longint unsigned frozen_cells;
   cs_bm_log_entry_t log[$];
+  // The first entry that found the log full while it held a stall's entry
+  // that the block may not have logged yet
+  cs_bm_log_entry_t log_spare;
+  bit log_spare_valid;
   longint unsigned log_dropped;
   logic [2:0] irq_status;
   logic [2:0] irq_enable;
@@ -175,6 +179,7 @@ class cs_bm_model;
     lost_cells = 0;
     frozen_cells = 0;
     log.delete();
+    log_spare_valid = 0;
     log_dropped = 0;
   endfunction
 
@@ -233,6 +238,11 @@ class cs_bm_model;
     entry.cycle = now;
     entry.latest = now;
     if (log.size() >= cfg.log_depth) begin
+      foreach (log[e])
+        if (!log_spare_valid && log[e].latest >= now && log[e].latest > log[e].cycle) begin
+          log_spare = entry;
+          log_spare_valid = 1;
+        end
       log_dropped++;
       irq_status[1] = 1;
     end else begin
@@ -910,9 +920,17 @@ class cs_bm_model;
     logic [31:0] mask;
     logic [31:0] data;
     logic [31:0] data_mask;
-    if (log.size() < 2 || log[0].latest <= log[0].cycle || log[1].cycle > log[0].latest) return;
+    if (log.size() == 0 || log[0].latest <= log[0].cycle) return;
     if ((log_info(mask, data, data_mask) & mask) == (seen & mask)) return;
     stall = log[0];
+    // In the last place the block may have logged the entry that the model dropped
+    if (log.size() == 1) begin
+      if (!log_spare_valid || log_spare.cycle > stall.latest) return;
+      log[0] = log_spare;
+      if ((log_info(mask, data, data_mask) & mask) != (seen & mask)) log[0] = stall;
+      return;
+    end
+    if (log[1].cycle > stall.latest) return;
     log[0] = log[1];
     log[1] = stall;
     if ((log_info(mask, data, data_mask) & mask) == (seen & mask)) return;
