@@ -498,7 +498,11 @@ class cs_bm_model;
   // Later cells find the input discarding up to the next sop; the error is
   // counted and logged now, and the append and release wait
   function void stall_decide(int unsigned i, longint unsigned cycle);
-    int unsigned logged = log.size();
+    int unsigned logged;
+    // The model keeps one stalled packet per input, so an earlier one that
+    // still waits is appended now, inside or past its own window
+    stall_apply(i, cycle, "the next stall of its input");
+    logged = log.size();
     $display("model: input %0d's packet %0d ends as stalled in cycle %0d, its last enq_rsp in cycle %0d",
              i, current[i].id, cycle, last_rsp[i]);
     stall_cuts++;
