@@ -556,37 +556,9 @@ second including the reference.
 Failing tests
 -------------
 
-The lines below fail, are marked ``known`` in the suite and stay in it. ``dv/bm/tests/findings.txt``
-gives every case with its stimulus, expectation and what was seen.
-
-=================================  =============================================
-Line                               Reason
-=================================  =============================================
-``top stall_headroom 1 full``,     F7: the block has no stall limit and ends an
-``1 layout`` and ``1 small``       open packet only at the input's next cell,
-                                   so nothing leaves on ``deq`` and the test
-                                   reports the missing bad packet and
-                                   ``MALFORMED(0)`` at 0
-``top stall_shared 1 full``,       the same, with the cells in the shared pool
-``1 layout`` and ``1 small``
-``top stall_lossy 1 full``,        the same, and input 1 gets no XON
-``1 layout`` and ``1 small``
-``top stall_cell_late 1 layout``   the same, and the cells presented in
-and ``1 small``                    E + ``STALL`` - 3 are stored
-``top stall_credit 1 layout``      the same, and the cells sent after the
-and ``1 small``                    limit are stored
-``top stall_disabled 1 layout``    the same
-and ``1 small``
-``top stall_inputs 1 layout``      the same on every input
-and ``1 small``
-``top random_mix_stall``, all      the first stall end that the model
-five seeds                         predicts is missing, and the next sop of
-                                   that input is dropped
-=================================  =============================================
-
-The stall lines are F7 in the findings. ``top random_mix 3 layout x``, which
-showed F5, passes on the present RTL and bench. F5 stays open because the
-chapter still bounds the start of a pause but not its end.
+No line of the suite fails or is marked ``known``. ``dv/bm/tests/findings.txt``
+gives every case that a line showed, with its stimulus, expectation and what
+was seen, and the run that closed it.
 
 Not run
 -------
