@@ -466,8 +466,8 @@ Results
 -------
 
 The figures below come from one run of the suite,
-``taskset -c 2,3 make test BLOCK=bm JOBS=2``, in the simulator on the RTL of
-main at ``c6ba8ae``. Each test also runs alone with
+``taskset -c 2,3 make test BLOCK=bm JOBS=2``, in the simulator, in a fresh
+clone of main at ``7cb86f3``. Each test also runs alone with
 ``make test BLOCK=bm TEST=name JOBS=2``, which takes the size of the test's
 first line in the suite.
 
@@ -490,9 +490,9 @@ Credits at the stated    270 credits: 100.0 % of line rate            ``credit_r
 figure give line rate    (0.2436 cells per cycle)
 Fewer credits, lower     108 credits: 77.0 %                          ``credit_rate``
 rate
-No lossless drop over    1,000,004 cells offered and answered by      ``lossless``
-1,000,000 cells          cycle 1,073,834, 518,045 sent, 4,020
-                         transitions to XOFF, 10,678 lossy packets
+No lossless drop over    1,000,003 cells offered and answered by      ``lossless``
+1,000,000 cells          cycle 1,074,567, 518,325 sent, 4,002
+                         transitions to XOFF, 10,668 lossy packets
                          and no lossless packet dropped, no credit
                          violation; then the address check with
                          8,168 cells stored at once
@@ -501,15 +501,15 @@ Headroom raises XOFF     XOFF with 17 cells in headroom and the       ``headroom
                          dropped
 Headroom overflow        7 packets started against XOFF, 4 headroom   ``err_headroom``
                          overflows counted and logged
-No credit for cells      187 cells discarded after three soft         ``soft_reset_traffic``
+No credit for cells      200 cells discarded after three soft         ``soft_reset_traffic``
 skipped after a soft     resets, 9 of them on the credit input,
 reset                    none credited
 Progress with            2,413 to 2,452 cells per 10,000 cycles into  ``deadlock_partition``
 partitioning             each local sink over 60,000 cycles, no
                          lossless drop, both blocks drained
-Deadlock reported        the watchdog fired at cycle 11,902, 5,000    ``deadlock_watchdog``
+Deadlock reported        the watchdog fired at cycle 9,955, 5,000     ``deadlock_watchdog``
 without it               cycles after the last cell moved, with the
-                         pools at 606 and 609 of T_H 616 and both
+                         pools at 603 and 565 of T_H 616 and both
                          link inputs in XOFF
 =======================  ===========================================  ============================
 
@@ -519,11 +519,10 @@ The pools then stayed above T_H - HYST_POOL (539), the level for XON,
 because the only way out of each pool is port 1, which the other block's
 XOFF keeps paused.
 
-The suite run above (56 lines, the top-level tests and the unit
-testbenches) took 3 minutes 39 seconds on two cores, with other work on the
-machine. ``lossless`` took 75 seconds of it, and 33 seconds when run alone
-with ``make test BLOCK=bm TEST=lossless JOBS=2``. The budget is about 5
-minutes.
+The suite run above (82 lines, the top-level tests and the unit
+testbenches) took 4 minutes 42 seconds on two cores, while the proofs of a
+CI run took the other cores of the machine. ``lossless`` took 74 seconds of
+it. The budget is about 5 minutes.
 
 Equivalence of the split units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -76,17 +76,17 @@ elab and mutants, then the buffer manager's lint, test, elab and mutants
 (`BLOCK=bm`), and last the engine's formal step, and ends with a table of
 each step's wall and CPU time. Top-level tests build the block at the size their suite line names
 (full, layout or small), and only the runs marked `sva` carry the SVA twins
-of the proofs. On two cores (`taskset -c 0,1`, JOBS=2, a fresh clone, an
-empty HOME, six other cores busy) it took 85.6 minutes: lint 1, test 12,
-coverage 46, elab 0, mutants 2 and formal 24 minutes. The two event-queue
-proofs failed there at elaboration, because that clone predates the fix of
-their wrapper, and they add about 15 minutes of CPU time, so the whole run
-takes about 93 minutes on two cores. That run predates the buffer
-manager. Its four steps took 3.3 minutes in a run on eight cores shared with
-other work (lint 24 s, test 98 s, elab 2 s, mutants 71 s), and its suite alone
-3 minutes 39 seconds on two cores (`taskset -c 2,3 make test BLOCK=bm
-JOBS=2`); the whole of `.ci/run` was not timed on two cores again. `make synth`, `make pnr` and `make mutants-equiv` stay
-outside it. The tools that run each step and their versions are listed in
+of the proofs. In a fresh clone with an empty HOME, on eight cores that
+other work shared at times, it took 37.3 minutes of wall time and 168
+minutes of CPU time: lint 56 s, test 384 s, coverage 697 s, elab 4 s,
+mutants 33 s, the buffer manager's lint 19 s, test 75 s, elab 2 s and
+mutants 43 s, and formal 920 s. On two cores it therefore needs at least
+84 minutes. The last run on two cores (`taskset -c 0,1`, JOBS=2, six other
+cores busy), before the buffer manager joined it, took 85.6 minutes with
+two proofs failing at elaboration, about 93 with them. The buffer manager's
+suite alone takes 4 minutes 42 seconds on two cores (`taskset -c 2,3 make
+test BLOCK=bm JOBS=2`). `make synth`, `make pnr` and `make mutants-equiv` stay
+outside `.ci/run`. The tools that run each step and their versions are listed in
 `tools/README.rst`.
 
 ## Sizes
