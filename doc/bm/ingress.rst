@@ -292,10 +292,10 @@ For example, at the formal size (``stall_cycles`` = 8), say the last cell
 is taken in cycle 100 and answered in 103. The counter counts cycles 101 to
 108. A cell presented in 107 is kept, and one presented in 108 is
 discarded. The stall operation is served in 109 and the append comes in
-112. Each input served ahead of it adds a cycle, and so does a sop cut at
-once in stage 1 (see "Hazards"). With ``num_input`` - 1 inputs ahead and
-such a sop, the append comes in *E* + ``stall_cycles`` + ``num_input`` + 1,
-seven cycles inside the interface's limit.
+112. Each input served ahead of it would add a cycle, but two inputs never
+ask in the same cycle: each needs ``stall_cycles`` cycles after its own last
+take, and the takes come one per cycle. The append therefore always comes
+in *E* + ``stall_cycles`` + 1, well inside the interface's limit.
 
 Events, errors and credit returns
 ---------------------------------
@@ -344,12 +344,6 @@ their cells, and the inputs restart in ``PH_SKIP``.
 
 **A reset in mid-traffic.** The queues, the credits and every state clear,
 and cells in flight are lost without an answer.
-
-**A stall next to a sop cut at once.** The release of a sop cut at once
-uses the stage-2 slot of the cycle after the sop's take. A stall operation
-started in that cycle would meet it in stage 2, so the stall unit waits one
-cycle while stage 1 holds such a sop (``block_i``). The hold stays on, and
-that cycle takes nothing anyway.
 
 **A stall and a soft reset.** The soft reset clears every counter and every
 request, and a stall operation in stage 1 or 2 is dropped like a cell, with
