@@ -260,6 +260,13 @@ there. These items are open.
   it counts only its stored cell. Releasing from the pool that the packet's
   remainder went to would need that split kept per input in the ingress.
   Found by a review of the stall rule, and not covered by a test.
+* The reference model's checks of the stall end are looser than the rule in
+  two places. While a stall end is pending next to a sop, the model accepts
+  the XOFF transitions of either order of the release and the sop's update
+  one sop at a time, and does not follow counter states that drift apart
+  over several sops. Its check of ``pfc_tx`` accepts any XOFF state of the
+  last 24 cycles, which can hide an XOFF or XON of one cycle. Found while
+  the stall tests were swept over 140 seeds, all of which pass.
 * The control unit is about half of the block's cells, for its 192 32-bit
   counters, each with its own incrementer, and its two 4.7 kbit
   configuration sets. Counters in a RAM with a shared read-modify-write would
