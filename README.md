@@ -77,11 +77,11 @@ elab and mutants, then the buffer manager's lint, test, elab and mutants
 each step's wall and CPU time. Top-level tests build the block at the size their suite line names
 (full, layout or small), and only the runs marked `sva` carry the SVA twins
 of the proofs. In a fresh clone with an empty HOME, on eight cores that
-other work shared at times, it took 37.3 minutes of wall time and 168
-minutes of CPU time: lint 56 s, test 384 s, coverage 697 s, elab 4 s,
-mutants 33 s, the buffer manager's lint 19 s, test 75 s, elab 2 s and
-mutants 43 s, and formal 920 s. On two cores it therefore needs at least
-84 minutes. The last run on two cores (`taskset -c 0,1`, JOBS=2, six other
+other work shared at times, it took 33.0 minutes of wall time and 165
+minutes of CPU time: lint 52 s, test 316 s, coverage 626 s, elab 3 s,
+mutants 31 s, the buffer manager's lint 19 s, test 66 s, elab 1 s and
+mutants 36 s, and formal 825 s. On two cores it therefore needs at least
+83 minutes. The last run on two cores (`taskset -c 0,1`, JOBS=2, six other
 cores busy), before the buffer manager joined it, took 85.6 minutes with
 two proofs failing at elaboration, about 93 with them. The buffer manager's
 suite alone takes 4 minutes 42 seconds on two cores (`taskset -c 2,3 make
