@@ -202,6 +202,19 @@ register, so the late end of the step only reaches a flop. No step of the
 same port sees the count in that cycle (asserted), and the status lags by
 one cycle.
 
+**Packet count and head.** The grant of the scheduler arrives late in the
+cycle, so a step writes only a few flops of the queue it ends or starts
+(``ended_q``, ``take_q`` and the record ``taken_q``). A packet that ends
+leaves ``packets`` a cycle later, and a take writes the head a cycle later.
+In that cycle the port cannot step, nobody else reads its heads, and the
+waiting test, the capture of an append and the status read ``packets`` with
+the pending end taken off, so neither the scheduler nor the status sees the
+delay. An append to the loaded queue in the cycle of its sop, with no other
+packet waiting, goes into ``taken_q`` and becomes the head a cycle later.
+The walk also keeps its priority decoded, and each queue keeps flags of one,
+two and three packets beside ``packets``, because these lead the
+scheduler's choice at the start of every cycle.
+
 Errors
 ------
 

@@ -47,12 +47,11 @@ module cs_bm_egress
   logic                                            run;
   logic       [          NP-1:0]                   eligible;
   logic       [          NP-1:0]                   send;
-  logic       [          NP-1:0]                   later;
-  logic       [          NP-1:0]                   later_eligible;
+  logic       [        2*NP-1:0]                   rotated;
+  logic       [        2*NP-1:0]                   first;
   logic       [          NP-1:0]                   grant;
-  logic       [      PORT_W-1:0]                   grant_port;
-  logic       [      PORT_W-1:0]                   last_q;
-  logic       [    CREDIT_W-1:0]                   credit_q       [NP];
+  logic       [          NP-1:0]                   later_q;
+  logic       [    CREDIT_W-1:0]                   credit_q    [NP];
   logic                                            deq_valid_q;
   cs_bm_deq_t                                      deq_q;
   logic       [     INPUT_W-1:0]                   deq_input_q;
@@ -77,6 +76,7 @@ module cs_bm_egress
   // otherwise the port loads the best queue in its place.
   for (genvar p = 0; p < NP; p++) begin : g_port
     logic [    NQ-1:0] startable;
+    logic              higher;
     logic              best_valid;
     logic [PRIO_W-1:0] best_prio;
     logic              loaded_paused;
@@ -85,7 +85,7 @@ module cs_bm_egress
     always_comb begin
       for (int r = 0; r < NQ; r++) begin
         startable[r] = queue_ready_i[queue_of(PORT_W'(p), PRIO_W'(r))] && !paused[p][r] &&
-            !(walk_i[p].loaded && walk_i[p].prio == PRIO_W'(r));
+            !(walk_i[p].loaded && walk_i[p].prio_hot[r]);
       end
     end
 
@@ -96,9 +96,12 @@ module cs_bm_egress
       end
     end
 
+    // The loaded queue's pause and the test for a higher startable queue
+    // read the walk's decoded priority, which is valid while it is loaded.
     assign best_valid = |startable;
-    assign loaded_paused = paused[p][walk_i[p].prio];
-    assign start_ok = !loaded_paused && !(best_valid && best_prio > walk_i[p].prio);
+    assign higher = |(startable & walk_i[p].prio_above[NQ-1:0]);
+    assign loaded_paused = |(paused[p][NQ-1:0] & walk_i[p].prio_hot[NQ-1:0]);
+    assign start_ok = !loaded_paused && !higher;
     assign send[p] = walk_i[p].loaded && (!walk_i[p].sop || start_ok);
     assign eligible[p] = run && walk_i[p].ready && credit_q[p] != '0 && (send[p] || best_valid);
 
@@ -115,32 +118,30 @@ module cs_bm_egress
     assign step_o[NUM_PORT_MAX-1:NP] = '0;
   end
 
-  // Round robin among eligible ports, starting after the last grant
+  // Round robin among eligible ports, starting after the last grant. The
+  // ports after it are searched first as the low half of one word, so that
+  // the grant is a single lowest-bit search.
+  assign rotated = {eligible, eligible & later_q};
+
   always_comb begin
-    for (int p = 0; p < NP; p++) begin
-      later[p] = PORT_W'(p) > last_q;
+    for (int bit_index = 0; bit_index < 2 * NP; bit_index++) begin
+      first[bit_index] = rotated[bit_index]
+          && !(|(rotated & (((2 * NP)'(1) << bit_index) - (2 * NP)'(1))));
     end
   end
 
-  assign later_eligible = eligible & later;
-  assign grant = (later_eligible != '0) ? (later_eligible & (~later_eligible + 1'b1))
-                                        : (eligible & (~eligible + 1'b1));
+  assign grant = first[NP-1:0] | first[2*NP-1:NP];
   assign step_o[NP-1:0] = grant;
-
-  always_comb begin
-    grant_port = '0;
-    for (int p = 0; p < NP; p++) begin
-      if (grant[p]) grant_port = PORT_W'(p);
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_q <= PORT_W'(NP - 1);
+      later_q <= '0;
     end else if (soft_reset_i) begin
-      last_q <= PORT_W'(NP - 1);
+      later_q <= '0;
     end else if (grant != '0) begin
-      last_q <= grant_port;
+      for (int p = 0; p < NP; p++) begin
+        later_q[p] <= |(grant & ((NP'(1) << p) - NP'(1)));
+      end
     end
   end
 

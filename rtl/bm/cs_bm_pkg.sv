@@ -343,12 +343,17 @@ package cs_bm_pkg;
   // ---------------------------------------------------------------------------
 
   // Walk state of one port, for the scheduler. While sop is set, the loaded
-  // packet has not sent its sop and is still the head of its queue.
+  // packet has not sent its sop and is still the head of its queue. prio_hot
+  // and prio_above decode prio (its bit, and the bits of the priorities above
+  // it) from registers, because the scheduler's grant is the late input of
+  // every walk step. They are valid while loaded is set.
   typedef struct packed {
-    logic              loaded;
-    logic              sop;
-    logic [PRIO_W-1:0] prio;
-    logic              ready;
+    logic                    loaded;
+    logic                    sop;
+    logic [PRIO_W-1:0]       prio;
+    logic [NUM_PRIO_MAX-1:0] prio_hot;
+    logic [NUM_PRIO_MAX-1:0] prio_above;
+    logic                    ready;
   } cs_bm_walk_t;
 
   // The scheduler's decision for one port, used in the cycle the port steps.

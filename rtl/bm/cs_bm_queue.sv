@@ -55,6 +55,8 @@ module cs_bm_queue
     logic               loaded;
     logic               sop;
     logic [PRIO_W-1:0]  prio;
+    logic [NQ-1:0]      prio_hot;
+    logic [NQ-1:0]      prio_above;
     cs_bm_pkt_link_t    packet;
     logic [ADDR_W-1:0]  addr;
     logic [CELLS_W-1:0] left;
@@ -94,6 +96,19 @@ module cs_bm_queue
     return record;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Decoded priority: its own bit, and the bits above it
+  function automatic logic [NQ-1:0] hot_of(input logic [PRIO_W-1:0] prio);
+    logic [NQ-1:0] hot;
+    for (int r = 0; r < NQ; r++) hot[r] = prio == PRIO_W'(r);
+    return hot;
+  endfunction
+
+  function automatic logic [NQ-1:0] above_of(input logic [PRIO_W-1:0] prio);
+    logic [NQ-1:0] above;
+    for (int r = 0; r < NQ; r++) above[r] = PRIO_W'(r) > prio;
+    return above;
+  endfunction
 
   // Cell link RAM
   logic                              link_re;
@@ -278,6 +293,13 @@ module cs_bm_queue
     logic            [     NQ-1:0] has_one;
     logic            [     NQ-1:0] has_two;
     logic            [     NQ-1:0] has_three;
+    logic            [     NQ-1:0] has_four;
+    logic            [     NQ-1:0] has_one_q;
+    logic            [     NQ-1:0] has_two_q;
+    logic            [     NQ-1:0] has_three_q;
+    logic            [     NQ-1:0] ended_q;
+    logic            [     NQ-1:0] take_q;
+    cs_bm_pkt_link_t               taken_q;
     logic            [     NQ-1:0] waiting;
     logic            [     NQ-1:0] append_here;
     logic            [     NQ-1:0] step_here;
@@ -296,6 +318,7 @@ module cs_bm_queue
     logic                          next_valid;
 
     logic            [PRIO_AW-1:0] current;
+    logic            [     NQ-1:0] current_hot;
     logic                          send;
     logic                          commit;
     logic                          last_cell;
@@ -313,10 +336,13 @@ module cs_bm_queue
     logic                          select_valid;
     logic            [ PRIO_W-1:0] select_prio;
     logic            [PRIO_AW-1:0] selected;
+    logic            [     NQ-1:0] select_hot;
+    logic            [     NQ-1:0] select_above;
     cs_bm_pkt_link_t               select_head;
     logic                          select_many;
     logic                          select_one;
     logic                          append_port;
+    logic                          append_behind;
     logic                          load_capture;
     logic                          hold_capture;
     logic                          link_read;
@@ -324,6 +350,7 @@ module cs_bm_queue
     logic                          pkt_read;
 
     assign current = state_q.prio[PRIO_AW-1:0];
+    assign current_hot = state_q.prio_hot;
 
     // Landed reads of this port
     assign link_land = link_rd2_valid && link_rd2_port == PORT_W'(p);
@@ -334,13 +361,18 @@ module cs_bm_queue
     assign next_dbe = pkt_land ? pkt_dbe : state_q.next_dbe;
     assign next_valid = pkt_land || state_q.next_valid;
 
-    // Queue counts. waiting counts the packets whose sop has not gone.
+    // Queue counts. A packet that ends leaves its count a cycle after the
+    // step, from ended_q, and until then the flags of one to three packets
+    // are read one place up. The flags are kept in registers beside the
+    // count, because they lead the scheduler's choice. waiting counts the
+    // packets whose sop has not gone.
     always_comb begin
       for (int r = 0; r < NQ; r++) begin
-        in_progress[r] = state_q.loaded && !state_q.sop && state_q.prio == PRIO_W'(r);
-        has_one[r]     = packets_q[r] >= COUNT_W'(1);
-        has_two[r]     = packets_q[r] >= COUNT_W'(2);
-        has_three[r]   = packets_q[r] >= COUNT_W'(3);
+        has_four[r]    = packets_q[r] >= COUNT_W'(4);
+        has_one[r]     = ended_q[r] ? has_two_q[r] : has_one_q[r];
+        has_two[r]     = ended_q[r] ? has_three_q[r] : has_two_q[r];
+        has_three[r]   = ended_q[r] ? has_four[r] : has_three_q[r];
+        in_progress[r] = state_q.loaded && !state_q.sop && current_hot[r];
         waiting[r]     = in_progress[r] ? has_two[r] : has_one[r];
       end
     end
@@ -356,8 +388,8 @@ module cs_bm_queue
     // Packets of the loaded queue still waiting after this step, counted
     // from packets_q less the loaded packet once its sop has gone
     assign offset = !state_q.sop || send;
-    assign after_one = offset ? has_two[current] : has_one[current];
-    assign after_two = offset ? has_three[current] : has_two[current];
+    assign after_one = |((offset ? has_two : has_one) & current_hot);
+    assign after_two = |((offset ? has_three : has_two) & current_hot);
 
     // Next packet at a boundary. The scheduler leaves the loaded queue out of
     // its choice, because only the walk knows whether that queue still has a
@@ -365,7 +397,7 @@ module cs_bm_queue
     // in this cycle were clean, and a double-bit error in one of them drops
     // it, because the decoder's flags come too late to steer the RAM reads.
     // The port then loads its next packet in its next step.
-    assign current_ok = send && last_cell && !state_q.freeze_pending && !frozen_q[current]
+    assign current_ok = send && last_cell && !state_q.freeze_pending && !(|(frozen_q & current_hot))
         && !pick_i[p].loaded_paused && after_one;
     assign use_current = current_ok
         && (!pick_i[p].best_valid || state_q.prio > pick_i[p].best_prio);
@@ -375,6 +407,8 @@ module cs_bm_queue
     assign select_valid = select_nominal && !drop;
     assign select_prio = use_current ? state_q.prio : pick_i[p].best_prio;
     assign selected = select_prio[PRIO_AW-1:0];
+    assign select_hot = use_current ? current_hot : hot_of(pick_i[p].best_prio);
+    assign select_above = use_current ? state_q.prio_above : above_of(pick_i[p].best_prio);
     assign select_head = (use_current && commit) ? next : head_q[selected];
     assign select_many = use_current ? after_two : has_two[selected];
     assign select_one = use_current ? (after_one && !after_two)
@@ -443,6 +477,8 @@ module cs_bm_queue
           state_d.loaded         = select_valid;
           state_d.sop            = 1'b1;
           state_d.prio           = select_prio;
+          state_d.prio_hot       = select_hot;
+          state_d.prio_above     = select_above;
           state_d.packet         = select_head;
           state_d.addr           = select_head.first;
           state_d.left           = select_head.cells;
@@ -482,21 +518,26 @@ module cs_bm_queue
             loaded: state_q.loaded,
             sop: state_q.sop,
             prio: state_q.prio,
+            prio_hot: NUM_PRIO_MAX'(state_q.prio_hot),
+            prio_above: NUM_PRIO_MAX'(state_q.prio_above),
             ready: ready
         };
 
     // Queue state. A take moves the fetched record into the head, and an
-    // append to a queue left without a waiting packet becomes the head.
+    // append to a queue left without a waiting packet becomes the head. The
+    // heads and the packet counts follow a step a cycle late, from take_q and
+    // ended_q, so that the late grant loads a few flops and not the wide
+    // registers. Only the port's own step reads its heads, and a port never
+    // steps in two cycles in a row. The counts are read through ended_q in
+    // the meantime. The packet link write of an append still sees the take
+    // of this cycle, through keep_head.
     always_comb begin
       for (int r = 0; r < NQ; r++) begin
         append_here[r] = append_port && append_i.prio == PRIO_W'(r);
-        step_here[r] = step_i[p] && current == PRIO_AW'(r);
+        step_here[r] = step_i[p] && current_hot[r];
         keep_head[r] = (in_progress[r] || (step_here[r] && commit)) ? has_two[r] : has_one[r];
 
-        // Both outcomes of the packet count, so that the late end of a step
-        // only selects between them. A sent cell leaves the cell count a
-        // cycle later, from a register, which no step sees because a port
-        // never steps in two cycles in a row.
+        // A sent cell also leaves the cell count a cycle later.
         packets_more[r] = packets_q[r] + COUNT_W'(1);
         packets_less[r] = packets_q[r] - COUNT_W'(1);
         cells_next[r]    = cells_q[r] + (append_here[r] ? COUNT_W'(append_i.cells) : '0)
@@ -510,22 +551,40 @@ module cs_bm_queue
           packets_q[r] <= '0;
           cells_q[r]   <= '0;
         end
-        frozen_q <= '0;
-        sent_q   <= '0;
+        has_one_q   <= '0;
+        has_two_q   <= '0;
+        has_three_q <= '0;
+        ended_q     <= '0;
+        take_q      <= '0;
+        frozen_q    <= '0;
+        sent_q      <= '0;
       end else if (soft_reset_i) begin
         for (int r = 0; r < NQ; r++) begin
           packets_q[r] <= '0;
           cells_q[r]   <= '0;
         end
-        frozen_q <= '0;
-        sent_q   <= '0;
+        has_one_q   <= '0;
+        has_two_q   <= '0;
+        has_three_q <= '0;
+        ended_q     <= '0;
+        take_q      <= '0;
+        frozen_q    <= '0;
+        sent_q      <= '0;
       end else begin
         for (int r = 0; r < NQ; r++) begin
-          if (step_here[r] && eop) begin
-            packets_q[r] <= append_here[r] ? packets_q[r] : packets_less[r];
-          end else begin
-            packets_q[r] <= append_here[r] ? packets_more[r] : packets_q[r];
+          if (ended_q[r] && !append_here[r]) begin
+            packets_q[r]   <= packets_less[r];
+            has_one_q[r]   <= has_two_q[r];
+            has_two_q[r]   <= has_three_q[r];
+            has_three_q[r] <= has_four[r];
+          end else if (append_here[r] && !ended_q[r]) begin
+            packets_q[r]   <= packets_more[r];
+            has_one_q[r]   <= 1'b1;
+            has_two_q[r]   <= has_one_q[r];
+            has_three_q[r] <= has_two_q[r];
           end
+          ended_q[r] <= step_here[r] && eop;
+          take_q[r]  <= step_here[r] && commit;
           cells_q[r] <= cells_next[r];
           sent_q[r]  <= step_here[r] && send;
           if (step_here[r] && freeze) frozen_q[r] <= 1'b1;
@@ -533,12 +592,17 @@ module cs_bm_queue
       end
     end
 
+    // A packet appended to the loaded queue as its sop goes, with no other
+    // packet waiting, is the head that the take brings.
+    assign append_behind = append_port && append_i.prio == state_q.prio && !has_two[current];
+
     always_ff @(posedge clk_i) begin
+      taken_q <= append_behind ? link_of(append_i) : next;
       for (int r = 0; r < NQ; r++) begin
-        if (append_here[r] && !keep_head[r]) begin
+        if (append_here[r] && !waiting[r]) begin
           head_q[r] <= link_of(append_i);
-        end else if (step_here[r] && commit) begin
-          head_q[r] <= next;
+        end else if (take_q[r]) begin
+          head_q[r] <= taken_q;
         end
         if (append_here[r]) tail_q[r] <= append_i.first;
       end
@@ -550,13 +614,34 @@ module cs_bm_queue
 
     for (genvar r = 0; r < NQ; r++) begin : g_status
       assign queue_cells[p][r]   = cells_q[r];
-      assign queue_packets[p][r] = packets_q[r];
+      assign queue_packets[p][r] = ended_q[r] ? packets_less[r] : packets_q[r];
       assign queue_frozen[p][r]  = frozen_q[r];
       assign queue_ready[p][r]   = waiting[r] && !frozen_q[r];
     end
 
     // Assertions
 `ifndef SYNTHESIS
+    for (genvar r = 0; r < NQ; r++) begin : g_flag_check
+      packet_flags_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          {has_three_q[r], has_two_q[r], has_one_q[r]} == {packets_q[r] >= COUNT_W'(3),
+          packets_q[r] >= COUNT_W'(2), packets_q[r] >= COUNT_W'(1)}
+          && (!ended_q[r] || packets_q[r] != '0))
+      else $error("queue %0d.%0d: packet flags do not match %0d packets", p, r, packets_q[r]);
+    end
+
+    logic prio_decoded;
+
+    assign prio_decoded = (state_q.prio_hot == hot_of(
+        state_q.prio
+    )) && (state_q.prio_above == above_of(
+        state_q.prio
+    ));
+
+    prio_decoded_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) state_q.loaded |-> prio_decoded)
+    else $error("port %0d: decoded priority does not match %0d", p, state_q.prio);
+
     step_ready_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) step_i[p] |-> walk_o[p].ready)
     else $error("port %0d stepped before its reads landed", p);
@@ -582,7 +667,8 @@ module cs_bm_queue
     else $error("port %0d sent from frozen queue %0d", p, state_q.prio);
 
     count_settled_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) step_i[p] |-> sent_q == '0)
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        step_i[p] |-> sent_q == '0 && ended_q == '0 && take_q == '0)
     else $error("port %0d stepped with a sent cell not yet counted", p);
 
     for (genvar r = 0; r < NQ; r++) begin : g_count_check
