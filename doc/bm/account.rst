@@ -117,6 +117,14 @@ it loaded the free record with the width of every sum, and put the
 accounting alone at -40.2 ps on the path from the free record into the
 input check.
 
+The hits of the records in flight on the taken cell and on the target are
+compared a cycle early and held in flops: the record's input, its input and
+priority, and the latter only for a valid record. A record that is not valid
+carries no shared or headroom delta, so only its occupancy term waits for
+the valid bit, which the decision sets late. Each hit then gates a third of
+the forwarded terms, where one gate on the valid bit used to load all of
+them and led the decision's paths into the ingress.
+
 The checks are summed for the sop's own priority and not for the target's,
 because the sop is known a cycle earlier, while the target of a release
 needs the input's packet state first. Only an admission reads the checks,

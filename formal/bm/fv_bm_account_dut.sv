@@ -58,6 +58,7 @@ module fv_bm_account_dut
     output logic [      CELLS_W-1:0]                   take_cells_o,
     output logic                                       take_op_match_input_o,
     output logic                                       take_op_match_o,
+    output logic                                       take_op_counted_o,
     output logic                                       take_free_match_input_o,
     output logic                                       take_free_match_o,
     output logic [      INPUT_W-1:0]                   target_input_o,
@@ -65,6 +66,7 @@ module fv_bm_account_dut
     output logic [      COUNT_W+2:0]                   release_count_o,
     output logic                                       op_match_input_o,
     output logic                                       op_match_o,
+    output logic                                       op_counted_o,
     output logic                                       free_match_input_o,
     output logic                                       free_match_o
 );
@@ -123,16 +125,18 @@ module fv_bm_account_dut
   end
   assign take_input_select_o     = u_account.u_decide.take_input_select_q;
   assign take_cells_o            = u_account.u_decide.take_cells_q;
-  assign take_op_match_input_o   = u_account.u_decide.take_op_match_input_q;
-  assign take_op_match_o         = u_account.u_decide.take_op_match_q;
-  assign take_free_match_input_o = u_account.u_decide.take_free_match_input_q;
-  assign take_free_match_o       = u_account.u_decide.take_free_match_q;
+  assign take_op_match_input_o   = u_account.u_decide.take_hits_q.op_input;
+  assign take_op_match_o         = u_account.u_decide.take_hits_q.op_target;
+  assign take_op_counted_o       = u_account.u_decide.take_hits_q.op_counted;
+  assign take_free_match_input_o = u_account.u_decide.take_hits_q.free_input;
+  assign take_free_match_o       = u_account.u_decide.take_hits_q.free_target;
   assign target_input_o          = u_account.u_decide.target_input_q;
   assign target_prio_o           = u_account.u_decide.target_prio_q;
   assign release_count_o         = u_account.u_decide.release_count_q;
-  assign op_match_input_o        = u_account.u_decide.op_match_input_q;
-  assign op_match_o              = u_account.u_decide.op_match_q;
-  assign free_match_input_o      = u_account.u_decide.free_match_input_q;
-  assign free_match_o            = u_account.u_decide.free_match_q;
+  assign op_match_input_o        = u_account.u_decide.target_hits_q.op_input;
+  assign op_match_o              = u_account.u_decide.target_hits_q.op_target;
+  assign op_counted_o            = u_account.u_decide.target_hits_q.op_counted;
+  assign free_match_input_o      = u_account.u_decide.target_hits_q.free_input;
+  assign free_match_o            = u_account.u_decide.target_hits_q.free_target;
 
 endmodule

@@ -102,6 +102,7 @@ module fv_bm_counters
   logic            [CELLS_W-1:0]         stage_take_cells;
   logic                                  stage_take_op_match_input;
   logic                                  stage_take_op_match;
+  logic                                  stage_take_op_counted;
   logic                                  stage_take_free_match_input;
   logic                                  stage_take_free_match;
   logic            [INPUT_W-1:0]         stage_target_input;
@@ -109,6 +110,7 @@ module fv_bm_counters
   logic            [COUNT_W+2:0]         stage_release_count;
   logic                                  stage_op_match_input;
   logic                                  stage_op_match;
+  logic                                  stage_op_counted;
   logic                                  stage_free_match_input;
   logic                                  stage_free_match;
 
@@ -181,6 +183,7 @@ module fv_bm_counters
       .take_cells_o           (stage_take_cells),
       .take_op_match_input_o  (stage_take_op_match_input),
       .take_op_match_o        (stage_take_op_match),
+      .take_op_counted_o      (stage_take_op_counted),
       .take_free_match_input_o(stage_take_free_match_input),
       .take_free_match_o      (stage_take_free_match),
       .target_input_o         (stage_target_input),
@@ -188,6 +191,7 @@ module fv_bm_counters
       .release_count_o        (stage_release_count),
       .op_match_input_o       (stage_op_match_input),
       .op_match_o             (stage_op_match),
+      .op_counted_o           (stage_op_counted),
       .free_match_input_o     (stage_free_match_input),
       .free_match_o           (stage_free_match)
   );
@@ -590,6 +594,7 @@ module fv_bm_counters
           assert (stage_take_op_match_input == (record_op_input == next_input_q));
           assert (stage_take_op_match == (record_op_input == next_input_q
               && record_op_prio == next_prio_q));
+          assert (stage_take_op_counted == stage_take_op_match);
         end
         if (record_free_valid) begin
           assert (stage_take_free_match_input == (record_free_input == next_input_q));
@@ -602,6 +607,7 @@ module fv_bm_counters
         if (record_op_valid) begin
           assert (stage_op_match_input == (record_op_input == op_input_q));
           assert (stage_op_match == (record_op_input == op_input_q && record_op_prio == op_prio_q));
+          assert (stage_op_counted == stage_op_match);
         end
         if (record_free_valid) begin
           assert (stage_free_match_input == (record_free_input == op_input_q));

@@ -131,7 +131,7 @@ module cs_bm_account
 
   assign free_same = free_record_q.valid && free_record_q.same;
   assign free_from_shared = free_record_q.valid && free_record_q.from_shared;
-  assign op_pool_delta = op_record_q.valid ? op_record_q.shared_delta : sum_t'(0);
+  assign op_pool_delta = op_record_q.shared_delta;
 
   assign op_occ_new = widen(op_record_q.occ) + op_record_q.occ_delta - sum_t'(free_same);
   assign op_shared_new = widen(
@@ -259,6 +259,11 @@ module cs_bm_account
   assert property (free_valid_i |->
       int'(free_input_i) < int'(NUM_INPUT) && int'(free_prio_i) < int'(NUM_PRIO))
   else $error("free of input %0d, priority %0d", free_input_i, free_prio_i);
+
+  idle_record_a :
+  assert property (!op_record_q.valid |-> op_record_q.shared_delta == '0
+      && op_record_q.hdr_delta == '0)
+  else $error("record that is not valid carries a shared or headroom delta");
 
   op_counters_range_a :
   assert property (op_record_q.valid |-> op_occ_new >= 0 && op_shared_new >= 0 && op_hdr_new >= 0

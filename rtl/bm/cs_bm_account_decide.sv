@@ -120,16 +120,19 @@ module cs_bm_account_decide
 
   // The records formed in this cycle are compared with the next target now,
   // so that the decision stage reads the hits from flops.
-  logic op_match_input_q;
-  logic op_match_q;
-  logic free_match_input_q;
-  logic free_match_q;
+  logic  op_valid;
+  hits_t target_hits_q;
 
   always_ff @(posedge clk_i) begin
-    op_match_input_q <= (target_input_q == target_input_i);
-    op_match_q <= (target_input_q == target_input_i) && (target_prio_q == target_prio_i);
-    free_match_input_q <= (free_input_i == target_input_i);
-    free_match_q <= (free_input_i == target_input_i) && (free_prio_i == target_prio_i);
+    target_hits_q <= hits_of(
+        op_valid,
+        target_input_q,
+        target_prio_q,
+        free_input_i,
+        free_prio_i,
+        target_input_i,
+        target_prio_i
+    );
   end
 
   always_ff @(posedge clk_i) begin
@@ -146,13 +149,10 @@ module cs_bm_account_decide
 
   // Admission checks. The cell taken in this cycle is decoded now, so that
   // its counters are read through one-hot selects from flops in the next.
-  logic [NUM_INPUT-1:0][NUM_PRIO-1:0] take_select_q;
-  logic [NUM_INPUT-1:0]               take_input_select_q;
-  logic [  CELLS_W-1:0]               take_cells_q;
-  logic                               take_op_match_input_q;
-  logic                               take_op_match_q;
-  logic                               take_free_match_input_q;
-  logic                               take_free_match_q;
+  logic  [NUM_INPUT-1:0][NUM_PRIO-1:0] take_select_q;
+  logic  [NUM_INPUT-1:0]               take_input_select_q;
+  logic  [  CELLS_W-1:0]               take_cells_q;
+  hits_t                               take_hits_q;
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < NUM_INPUT; i++) begin
@@ -162,20 +162,18 @@ module cs_bm_account_decide
       end
     end
     take_cells_q <= take_i.cells;
-    take_op_match_input_q <= (target_input_q == take_i.input_idx);
-    take_op_match_q <= (target_input_q == take_i.input_idx) && (target_prio_q == take_i.prio);
-    take_free_match_input_q <= (free_input_i == take_i.input_idx);
-    take_free_match_q <= (free_input_i == take_i.input_idx) && (free_prio_i == take_i.prio);
+    take_hits_q <= hits_of(
+        op_valid,
+        target_input_q,
+        target_prio_q,
+        free_input_i,
+        free_prio_i,
+        take_i.input_idx,
+        take_i.prio
+    );
   end
 
-  assign check_forward = forward_matched(
-      op_record_i,
-      free_record_i,
-      take_op_match_input_q,
-      take_op_match_q,
-      take_free_match_input_q,
-      take_free_match_q
-  );
+  assign check_forward = forward_matched(op_record_i, free_record_i, take_hits_q);
 
   // Pool sizes of the sop, through the one-hot selects
   logic [COUNT_W-1:0] take_reserved;
@@ -357,9 +355,7 @@ module cs_bm_account_decide
   logic       to_shared;
   logic       to_hdr;
 
-  assign target_forward = forward_matched(
-      op_record_i, free_record_i, op_match_input_q, op_match_q, free_match_input_q, free_match_q
-  );
+  assign target_forward = forward_matched(op_record_i, free_record_i, target_hits_q);
   // The record in flight changes the reserved use by occ - shared - hdr,
   // and its free takes a reserved cell when it takes neither of the others.
   assign target_free_reserved = target_forward.free_occ && !target_forward.free_shared
@@ -670,11 +666,12 @@ module cs_bm_account_decide
     op_record.hdr = target_hdr;
     op_record.in_shared = COUNT_W'(base_in_shared_q + target_forward.in_shared
                                    - sum_t'(target_forward.free_in_shared));
+    // A refused sop has no shared delta, as it goes to no pool.
     if (op_admit_i) begin
       op_record.occ_delta = cut_at_sop ? sum_t'(1) : widen_cells(target_cells_q);
       op_record.shared_delta = admit_shared_delta;
       op_record.hdr_delta = admit_hdr_delta;
-    end else begin
+    end else if (op_release_i) begin
       op_record.occ_delta = -release_count;
       op_record.shared_delta = shared_delta;
       op_record.hdr_delta = hdr_delta;
@@ -702,6 +699,7 @@ module cs_bm_account_decide
     free_record.in_shared = free_in_shared_base;
   end
 
+  assign op_valid      = op_record.valid;
   assign op_record_o   = op_record;
   assign free_record_o = free_record;
 

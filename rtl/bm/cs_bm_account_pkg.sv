@@ -83,7 +83,9 @@ package cs_bm_account_pkg;
     return sum_t'(value);
   endfunction
 
-  // Change to one input and priority, written in the cycle after it is formed
+  // Change to one input and priority, written in the cycle after it is formed.
+  // A record that is not valid carries no shared or headroom delta, so that
+  // only its occupancy delta needs the valid bit when it is forwarded.
   typedef struct packed {
     logic               valid;
     logic [INPUT_W-1:0] input_idx;
@@ -127,29 +129,53 @@ package cs_bm_account_pkg;
     logic free_pool;
   } forward_t;
 
+  // Hits of the records in flight on one input and priority. op_counted is
+  // op_target of a valid record. The valid bit is decided late, so only the
+  // occupancy term waits for it, and each hit loads a third of the terms.
+  typedef struct packed {
+    logic op_input;
+    logic op_target;
+    logic op_counted;
+    logic free_input;
+    logic free_target;
+  } hits_t;
+
+  function automatic hits_t hits_of(
+      input logic op_valid, input logic [INPUT_W-1:0] op_input_idx,
+      input logic [PRIO_W-1:0] op_prio, input logic [INPUT_W-1:0] free_input_idx,
+      input logic [PRIO_W-1:0] free_prio, input logic [INPUT_W-1:0] input_idx,
+      input logic [PRIO_W-1:0] prio);
+    hits_t hits;
+    hits.op_input    = op_input_idx == input_idx;
+    hits.op_target   = hits.op_input && (op_prio == prio);
+    hits.op_counted  = op_valid && hits.op_target;
+    hits.free_input  = free_input_idx == input_idx;
+    hits.free_target = hits.free_input && (free_prio == prio);
+    return hits;
+  endfunction
+
   // The records also carry the base values that only the write stage reads.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic forward_t forward_matched(input op_record_t op, input free_record_t freed,
-                                               input logic op_input, input logic op_target,
-                                               input logic free_input, input logic free_target);
+                                               input hits_t hits);
     forward_t result;
     result = '0;
-    if (op.valid) begin
-      result.pool = op.shared_delta;
-      if (op_input) begin
-        result.in_shared = op.shared_delta;
-        if (op_target) begin
-          result.occ    = op.occ_delta;
-          result.shared = op.shared_delta;
-          result.hdr    = op.hdr_delta;
-        end
-      end
+    result.pool = op.shared_delta;
+    if (hits.op_input) begin
+      result.in_shared = op.shared_delta;
+    end
+    if (hits.op_target) begin
+      result.shared = op.shared_delta;
+      result.hdr    = op.hdr_delta;
+    end
+    if (hits.op_counted) begin
+      result.occ = op.occ_delta;
     end
     if (freed.valid) begin
       result.free_pool = freed.from_shared;
-      if (free_input) begin
+      if (hits.free_input) begin
         result.free_in_shared = freed.from_shared;
-        if (free_target) begin
+        if (hits.free_target) begin
           result.free_occ    = 1'b1;
           result.free_shared = freed.from_shared;
           result.free_hdr    = freed.from_hdr;
@@ -165,11 +191,10 @@ package cs_bm_account_pkg;
     return forward_matched(
         op,
         freed,
-        op.input_idx == input_idx,
-        (op.input_idx == input_idx) && (op.prio == prio),
-        freed.input_idx == input_idx,
-        (freed.input_idx == input_idx) && (freed.prio == prio)
+        hits_of(
+            op.valid, op.input_idx, op.prio, freed.input_idx, freed.prio, input_idx, prio)
     );
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
