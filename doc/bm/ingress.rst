@@ -187,7 +187,11 @@ A sop that goes to admission is answered by the accounting in stage 2. If
 it is admitted, the sop is stored: it takes the input's address allocated
 ahead, the free list's next address becomes the new one, and the sop's
 address becomes the packet's first. A dropped sop takes no address, and the
-rest of its packet is discarded.
+rest of its packet is discarded. The decision arrives late in stage 2, so
+the address ahead and the first address of an input are written a cycle
+later, from a flag for each and the free list's address held in a flop.
+Stage 2 reads both through that pending write, and the next cell of the
+input sees the new address.
 
 Each stored cell writes ``link_wr`` = {its address, the new address}. The
 last cell of a packet names the address that the input's next packet will

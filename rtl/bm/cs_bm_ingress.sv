@@ -384,10 +384,19 @@ module cs_bm_ingress
   // Per-input packet state
   // ---------------------------------------------------------------------------
 
-  logic [ADDR_W-1:0] ahead_q      [NUM_INPUT];
-  logic [ADDR_W-1:0] first_q      [NUM_INPUT];
-  logic [LOAD_W-1:0] load_count_q;
-  logic              load_take;
+  // The address ahead and the first address of each input follow a store
+  // or an admission a cycle late, from took_q and kept_q, because the
+  // decision arrives late in stage 2. They are read through ahead and first,
+  // which hold the effect of the cycle before.
+  logic [   ADDR_W-1:0] ahead_q      [NUM_INPUT];
+  logic [   ADDR_W-1:0] first_q      [NUM_INPUT];
+  logic [   ADDR_W-1:0] ahead        [NUM_INPUT];
+  logic [   ADDR_W-1:0] first        [NUM_INPUT];
+  logic [   ADDR_W-1:0] taken_addr_q;
+  logic [NUM_INPUT-1:0] took_q;
+  logic [NUM_INPUT-1:0] kept_q;
+  logic [   LOAD_W-1:0] load_count_q;
+  logic                 load_take;
 
   // Each input gets its first address from the free list after reset and
   // after a soft reset, one input a cycle, while init_done is still low.
@@ -409,6 +418,10 @@ module cs_bm_ingress
 
   logic [NUM_INPUT-1:0] settled;
 
+  always_ff @(posedge clk_i) begin
+    taken_addr_q <= free_addr_i;
+  end
+
   for (genvar i = 0; i < NUM_INPUT; i++) begin : g_state
     logic stage1_here;
     logic stage2_here;
@@ -422,6 +435,21 @@ module cs_bm_ingress
     assign open_packet[i] = (phase_q[i] == PH_PACKET) && stored_q[i]
         && (seen_q[i] < packet_cells_q[i]);
     assign settled[i] = !stage1_here && !((stage2_valid_q || stage2_stall_q) && stage2_here);
+
+    assign ahead[i] = took_q[i] ? taken_addr_q : ahead_q[i];
+    assign first[i] = kept_q[i] ? ahead_q[i] : first_q[i];
+
+    // A pending update lands even in a soft reset, as the registers it
+    // writes have no reset.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        took_q[i] <= 1'b0;
+        kept_q[i] <= 1'b0;
+      end else begin
+        took_q[i] <= stored2 && stage2_here;
+        kept_q[i] <= admitted && stage2_here;
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -457,10 +485,12 @@ module cs_bm_ingress
       end else if (stage1_here && stored_next.advance) begin
         seen_q[i] <= position1;
       end
-      if (admitted && stage2_here) begin
+      if (kept_q[i]) begin
         first_q[i] <= ahead_q[i];
       end
-      if ((stored2 && stage2_here) || (load_take && (load_count_q == LOAD_W'(i)))) begin
+      if (took_q[i]) begin
+        ahead_q[i] <= taken_addr_q;
+      end else if (load_take && (load_count_q == LOAD_W'(i))) begin
         ahead_q[i] <= free_addr_i;
       end
     end
@@ -524,13 +554,13 @@ module cs_bm_ingress
       append_valid  = admitted && outcome2.append;
       append.port   = stage2_q.cell_fields.port;
       append.prio   = stage2_q.cell_fields.prio;
-      append.first  = ahead_q[in2];
+      append.first  = ahead[in2];
       append.length = stage2_q.cell_fields.length;
     end else begin
       append_valid  = live2 && outcome2.append;
       append.port   = stage2_q.packet_port;
       append.prio   = stage2_q.packet_prio;
-      append.first  = first_q[in2];
+      append.first  = first[in2];
       append.length = stage2_q.packet_length;
     end
   end
@@ -591,9 +621,9 @@ module cs_bm_ingress
 
   always_ff @(posedge clk_i) begin
     enq_rsp_o.input_idx <= stage2_q.input_idx;
-    enq_rsp_o.addr <= stored2 ? ahead_q[in2] : '0;
+    enq_rsp_o.addr <= stored2 ? ahead[in2] : '0;
     enq_rsp_o.drop <= !stored2;
-    link_wr_o.addr <= ahead_q[in2];
+    link_wr_o.addr <= ahead[in2];
     link_wr_o.next <= free_addr_i;
     append_o <= append;
     in_event_o <= in_event;
@@ -629,6 +659,11 @@ module cs_bm_ingress
   stored_after_load_a :
   assert property (stored2 |-> loaded_q)
   else $error("cell stored before every input holds an address");
+
+  // An admission also stores, so its address update is pending with it.
+  address_update_a :
+  assert property ((kept_q & ~took_q) == '0 && !(load_take && took_q != '0))
+  else $error("address update of an input without its take, or during the load");
 
   stall_slot_free_a :
   assert property (stall_fire |-> !take ##1 !stage1_valid_q ##1 !stage2_valid_q)
