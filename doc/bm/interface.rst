@@ -84,7 +84,8 @@ engine ("Queue depth" in :doc:`../interface`), so four entries sustain one
 cell per cycle on one input.
 
 ``enq_rsp``, ``deq`` and ``port_credit`` are valid-only and never
-back-pressured. ``pfc_tx`` and ``credit_tx`` are valid/ready. Unlike a
+back-pressured, and their payload is defined only in a cycle in which valid
+is high. ``pfc_tx`` and ``credit_tx`` are valid/ready. Unlike a
 stream, their payload may change while valid is high and ready is low,
 because each holds the newest state for its input. The receiver takes the
 payload of the cycle in which valid and ready are both high.
