@@ -237,17 +237,12 @@ there. These items are open.
   whole in Verilator (its 28 layout-size lines were, once, before the last
   testbench changes: 26 passed, and ``err_sbe`` and ``err_dbe_free`` failed
   because the RAM fault tap does not flip the free FIFO's read data there).
-* Timing at 400 MHz is not met on the netlist as written. ``make synth
-  BLOCK=bm`` gives a worst slack of -32.1 ps and a total of -0.4 ns at the
-  slow corner, while the layout estimate meets the clock with 13.0 ps to
-  spare (217,051 cells, 41,259 flops). The paths that miss run from a port's
-  walk state in the queue unit through the shared link read to the head
-  registers of other ports. The same queue paths gave anything from
-  +134.8 ps to -235.0 ps in runs of this day that changed only the ingress
-  and the accounting, so the figure moves with the spread between runs that
-  the engine's item above describes. The accounting's path into the
-  ingress, which missed by up to 148.7 ps in earlier runs of the day, has at
-  least +94.8 ps in the last two.
+* The top-level tests do not check the order of grants among the ports. A
+  round robin that starts at the last granted port instead of the one after
+  it passes the whole suite, and only a cycle-by-cycle comparison of the pins
+  with the previous RTL, run outside the project, caught it. The grant's
+  mutant (m30) is killed only because it grants several ports at once, which
+  breaks the order and address checks.
 * A packet cut after its sop (eop before its last cell, a sop inside it, or
   a stall end) releases its unstored cells headroom first, then shared, then
   reserved, whichever pool they were admitted to. Beside headroom cells of

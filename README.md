@@ -213,7 +213,7 @@ make formal BLOCK=bm PROP=addresses         # one proof at 2 inputs, 2 ports, 2 
 2 inputs, 2 ports, 2 priorities and 32 cells (`formal/bm/README.rst`): the
 answer bound and the free list's address ownership by k-induction, and
 address ownership on the top level, queue order and the counters as bounded
-checks of depth 20, 22 and 7. They pass in 495 s of CPU (`make formal
+checks of depth 20, 22 and 7. They pass in 417 s of CPU (`make formal
 BLOCK=bm`) and are not in CI yet, and neither are the block's coverage and
 its layout.
 
@@ -232,6 +232,6 @@ Measured results of the block, each with the make target that measured it
 | Credit input, 9,216-byte packets | line rate at the stated credits, lower below | 270 credits: 100.0 %; 108 credits: 77.0 % | `make test BLOCK=bm TEST=credit_rate SEED=1` |
 | Two blocks feeding each other, partitioning on | progress | 2,413 to 2,452 cells per 10,000 cycles into each local sink | `make test BLOCK=bm TEST=deadlock_partition SEED=1` |
 | Same, partition limit at the whole pool | the watchdog reports the deadlock | reported at cycle 9,955 | `make test BLOCK=bm TEST=deadlock_watchdog SEED=1` |
-| Clock at the ASAP7 slow corner, netlist as written | 2.5 ns | worst -32.1 ps, total -0.4 ns (missed) | `make synth BLOCK=bm` |
-| Same, layout estimate | no negative slack | +13.0 ps | `make synth BLOCK=bm` |
-| Size at 8,192 cells | | 217,051 cells, 41,259 flops, 192 register-file macros, 86,441 um2 | `make synth BLOCK=bm` |
+| Clock at the ASAP7 slow corner, netlist as written | 2.5 ns | worst +124.4 ps, total 0 (met), with the cell library's slew limit in the SDC (`syn/README.rst`) | `make synth BLOCK=bm` |
+| Same, layout estimate | no negative slack | +0.9 ps | `make synth BLOCK=bm` |
+| Size at 8,192 cells | | 219,616 cells, 42,024 flops, 192 register-file macros, 86,920 um2 | `make synth BLOCK=bm` |
