@@ -7,7 +7,9 @@ SIM ?= poppy
 POPPY_CACHE := $(BUILD)/poppy/cache
 # Poppy compiles each run anew, on as many threads as it finds by default, and
 # those builds took about three times the CPU of one thread for the same run.
-# One build thread a run keeps JOBS runs on JOBS cores.
+# With one thread a run still keeps more than one core busy: the buffer
+# manager's smoke test took 2.9 s of wall time and 5.3 to 5.6 s of CPU, so
+# JOBS runs can load up to twice as many cores.
 POPPY_FLAGS := --timescale 1ns/1ps --threads 1 --build-threads 1 --cache $(POPPY_CACHE)
 
 # The design runs in two states from values drawn from the run's seed.
