@@ -262,6 +262,31 @@ there. These items are open.
   over several sops. Its check of ``pfc_tx`` accepts any XOFF state of the
   last 24 cycles, which can hide an XOFF or XON of one cycle. Found while
   the stall tests were swept over 140 seeds, all of which pass.
+* The random tests fail at 17 seeds beyond the suite's own, found by running
+  them over seeds 100 to 199 at the small size, 100 to 139 at the layout size
+  and 100 to 109 at the full and pair sizes. Each fails in the same way on
+  the RTL before the timing rework of the queue, scheduler, accounting and
+  ingress, and each is in the suite as a ``known`` line. None is analyzed
+  yet, so it is open whether the block or the testbench is wrong.
+
+  * ``random_mix_stall`` 105 and 116 (layout), 124, 145, 151, 156, 165 and
+    166 (small): the reference model and the block disagree 5 to 70 cycles
+    after a stall end on the same input. The model expects an XOFF on
+    ``pfc_tx`` that the block does not send, or an XOFF state other than
+    the block's, or admits a sop that the block drops, or counts one XOFF
+    transition fewer in ``XOFF_COUNT``. They fall where the item above says
+    the model checks the stall end loosely.
+  * ``random_mix`` with the SVA twins, 133, 150, 158 and 165 (small): the
+    model's checks pass, and the order and counter twins fire. These are
+    the seeds whose stimulus has a stall end, which the test plan says the
+    mixes other than ``random_mix_stall`` never have, and the twins of
+    ``dv/bm/sva`` have no notion of a stall end.
+  * ``one_port`` 102 and 109 (full): 0.484 and 0.477 cells out per cycle
+    against the test's bound of 0.49, while 0.481 and 0.477 cells per cycle
+    came in, so the stimulus offers less than the bound at these seeds.
+  * ``soft_reset_traffic`` 101, 111 and 126 (layout): after the soft
+    reset, credit input 7 sends a credit increment for one priority ahead
+    of that priority's credit set.
 * The control unit is about half of the block's cells, for its 192 32-bit
   counters, each with its own incrementer, and its two 4.7 kbit
   configuration sets. Counters in a RAM with a shared read-modify-write would
