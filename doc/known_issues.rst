@@ -240,9 +240,7 @@ there. These items are open.
 * The top-level tests do not check the order of grants among the ports. A
   round robin that starts at the last granted port instead of the one after
   it passes the whole suite, and only a cycle-by-cycle comparison of the pins
-  with the previous RTL, run outside the project, caught it. The grant's
-  mutant (m30) is killed only because it grants several ports at once, which
-  breaks the order and address checks.
+  with the previous RTL, run outside the project, caught it.
 * A packet cut after its sop (eop before its last cell, a sop inside it, or
   a stall end) releases its unstored cells headroom first, then shared, then
   reserved, whichever pool they were admitted to. Beside headroom cells of
