@@ -519,10 +519,13 @@ The pools then stayed above T_H - HYST_POOL (539), the level for XON,
 because the only way out of each pool is port 1, which the other block's
 XOFF keeps paused.
 
-The suite run above (82 lines, the top-level tests and the unit
-testbenches) took 4 minutes 42 seconds on two cores, while the proofs of a
-CI run took the other cores of the machine. ``lossless`` took 74 seconds of
-it. The budget is about 5 minutes.
+The suite (99 lines, the top-level tests, the 17 known seeds and the unit
+testbenches) took 8 minutes 14 seconds on two cores (``taskset -c 0,1 make
+test BLOCK=bm JOBS=2`` in a fresh clone), while a CI run took the other six
+cores of the machine. ``lossless`` took 116 seconds of it. The 82 lines
+before the known seeds took 7 minutes 10 seconds under the same load, and 4
+minutes 42 seconds in an earlier run beside the proofs alone. The budget of
+about 5 minutes is not met under such load.
 
 Equivalence of the split units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -555,9 +558,12 @@ second including the reference.
 Failing tests
 -------------
 
-No line of the suite fails or is marked ``known``. ``dv/bm/tests/findings.txt``
-gives every case that a line showed, with its stimulus, expectation and what
-was seen, and the run that closed it.
+17 lines of the suite are marked ``known``: seeds of ``random_mix_stall``,
+``random_mix`` with the SVA twins, ``one_port`` and ``soft_reset_traffic``
+beyond the suite's own, which fail and are listed in the known issues. They
+are the open cases F8 to F11 of ``dv/bm/tests/findings.txt``, which gives
+every case that a line showed, with its stimulus, expectation and what was
+seen, and the run that closed the closed ones.
 
 Not run
 -------

@@ -77,16 +77,16 @@ elab and mutants, then the buffer manager's lint, test, elab and mutants
 each step's wall and CPU time. Top-level tests build the block at the size their suite line names
 (full, layout or small), and only the runs marked `sva` carry the SVA twins
 of the proofs. In a fresh clone with an empty HOME, on eight cores that
-other work shared at times, it took 33.0 minutes of wall time and 165
-minutes of CPU time: lint 52 s, test 316 s, coverage 626 s, elab 3 s,
-mutants 31 s, the buffer manager's lint 19 s, test 66 s, elab 1 s and
-mutants 36 s, and formal 825 s. On two cores it therefore needs at least
-83 minutes. The last run on two cores (`taskset -c 0,1`, JOBS=2, six other
+other work shared at times, it took 27.1 minutes of wall time and 135
+minutes of CPU time: lint 42 s, test 227 s, coverage 536 s, elab 3 s,
+mutants 25 s, the buffer manager's lint 17 s, test 92 s, elab 2 s and
+mutants 35 s, and formal 639 s. On two cores it therefore needs at least
+68 minutes. The last run on two cores (`taskset -c 0,1`, JOBS=2, six other
 cores busy), before the buffer manager joined it, took 85.6 minutes with
 two proofs failing at elaboration, about 93 with them. The buffer manager's
-suite alone takes 4 minutes 42 seconds on two cores (`taskset -c 2,3 make
-test BLOCK=bm JOBS=2`). `make synth`, `make pnr` and `make mutants-equiv` stay
-outside `.ci/run`. The tools that run each step and their versions are listed in
+suite alone took 8 minutes 14 seconds on two cores (`taskset -c 0,1 make
+test BLOCK=bm JOBS=2`) while a CI run took the other six. `make synth`,
+`make pnr` and `make mutants-equiv` stay outside `.ci/run`. The tools that run each step and their versions are listed in
 `tools/README.rst`.
 
 ## Sizes
