@@ -666,7 +666,8 @@ module cs_bm_account_decide
     op_record.hdr = target_hdr;
     op_record.in_shared = COUNT_W'(base_in_shared_q + target_forward.in_shared
                                    - sum_t'(target_forward.free_in_shared));
-    // A refused sop has no shared delta, as it goes to no pool.
+    // A refused sop goes to no pool, so it has no shared or headroom delta,
+    // and a cycle with neither operation leaves every delta at zero.
     if (op_admit_i) begin
       op_record.occ_delta = cut_at_sop ? sum_t'(1) : widen_cells(target_cells_q);
       op_record.shared_delta = admit_shared_delta;

@@ -630,16 +630,15 @@ module cs_bm_queue
       else $error("queue %0d.%0d: packet flags do not match %0d packets", p, r, packets_q[r]);
     end
 
-    logic prio_decoded;
+    logic [NQ-1:0] decoded_hot;
+    logic [NQ-1:0] decoded_above;
 
-    assign prio_decoded = (state_q.prio_hot == hot_of(
-        state_q.prio
-    )) && (state_q.prio_above == above_of(
-        state_q.prio
-    ));
+    assign decoded_hot   = hot_of(state_q.prio);
+    assign decoded_above = above_of(state_q.prio);
 
     prio_decoded_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) state_q.loaded |-> prio_decoded)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) state_q.loaded |->
+        state_q.prio_hot == decoded_hot && state_q.prio_above == decoded_above)
     else $error("port %0d: decoded priority does not match %0d", p, state_q.prio);
 
     step_ready_a :
